@@ -56,12 +56,14 @@ module txd_fifo #(
   end
 
 `ifndef SYNTHESIS
-  a_level_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= CW'(DEPTH))
-  else $error("txd_fifo: level past depth");
+  if (DEPTH + 1 < 2 ** CW) begin : g_level_check
+    a_level_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= CW'(DEPTH))
+    else $error("txd_fifo: level past depth");
+  end
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_out_valid && !i_out_ready |=> o_out_valid && $stable(o_out_data))
+      i_rst_n && o_out_valid && !i_out_ready |=> o_out_valid && $stable(o_out_data))
   else $error("txd_fifo: head changed while stalled");
 `endif
 

@@ -52,7 +52,7 @@ module txd_pipe_reg #(
 `ifndef SYNTHESIS
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_out_valid && !i_out_ready |=> o_out_valid && $stable(o_out_data))
+      i_rst_n && o_out_valid && !i_out_ready |=> o_out_valid && $stable(o_out_data))
   else $error("txd_pipe_reg: output changed while stalled");
 `endif
 

@@ -38,7 +38,7 @@ module txd_rr_arb #(
     if (!i_rst_n) begin
       mask_r <= '1;
     end else if (i_advance && o_valid) begin
-      mask_r <= ~((o_grant << 1) - 1'b1);
+      mask_r <= ~(o_grant - 1'b1) & ~o_grant;
     end
   end
 

@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+"""Test runner"""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def read_lines(path):
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            line = line.split("#", 1)[0].strip()
+            if line:
+                yield number, line.split()
+
+
+def find_tests():
+    tests = {}
+    lists = sorted(glob.glob("dv/unit/*/test.list")) + glob.glob("dv/top/test.list")
+    for path in lists:
+        files = os.path.join(os.path.dirname(path), "files.f")
+        for number, words in read_lines(path):
+            if len(words) < 3 or not words[2].isdigit():
+                sys.exit(f"{path}:{number}: expected NAME TOP SEED [+plusargs]")
+            name = words[0]
+            if name in tests:
+                sys.exit(f"{path}:{number}: test {name} is listed twice")
+            tests[name] = dict(name=name, top=words[1], seed=words[2], args=words[3:], files=files)
+    return tests
+
+
+def read_known():
+    path = "dv/known_failing.list"
+    if not os.path.exists(path):
+        return {}
+    return {words[0]: " ".join(words[1:]) for _, words in read_lines(path)}
+
+
+def command(template, test, folder):
+    words = []
+    for word in shlex.split(template):
+        if word == "{args}":
+            words += test["args"]
+        else:
+            words.append(word.format(files=test["files"], top=test["top"], seed=test["seed"], dir=folder))
+    return words
+
+
+def verdict(returncode, log):
+    with open(log, errors="replace") as f:
+        lines = [line.strip() for line in f][1:]
+    failed = [line for line in lines if line.startswith("TEST FAILED")]
+    if failed:
+        return failed[0]
+    if returncode != 0:
+        errors = [line for line in lines if "error" in line.lower() or "fatal" in line.lower()]
+        return f"exit code {returncode}" + (f": {errors[0]}" if errors else "")
+    if "TEST PASSED" not in lines:
+        return "no TEST PASSED line"
+    return None
+
+
+def run(test, template, timeout):
+    folder = os.path.join("build", "test", test["name"])
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    log = os.path.join(folder, "sim.log")
+    words = command(template, test, folder)
+    start = time.monotonic()
+    with open(log, "w") as out:
+        out.write("# " + shlex.join(words) + "\n")
+        out.flush()
+        try:
+            process = subprocess.Popen(words, stdin=subprocess.DEVNULL, stdout=out,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+        except OSError as error:
+            return f"cannot start: {error}", log, 0.0
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return f"timed out after {timeout} s", log, time.monotonic() - start
+    return verdict(process.returncode, log), log, time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim", required=True, help="simulator command with {files} {top} {seed} {args} {dir}")
+    parser.add_argument("-j", type=int, default=4, help="tests run at once")
+    parser.add_argument("--timeout", type=float, default=600, help="wall seconds per test")
+    parser.add_argument("--only", nargs="+", metavar="NAME", help="run only these tests")
+    options = parser.parse_args()
+    os.chdir(ROOT)
+
+    # Select tests
+    tests = find_tests()
+    known = read_known()
+    if options.only:
+        missing = [name for name in options.only if name not in tests]
+        if missing:
+            sys.exit("no such test: " + " ".join(missing))
+        tests = {name: tests[name] for name in options.only}
+    for name in known:
+        if name not in tests and not options.only:
+            print(f"note: {name} is in known_failing.list but in no test.list")
+    print(f"running {len(tests)} tests, {options.j} at a time")
+
+    # Run and report as each ends
+    passed = failed = known_failing = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.j)) as pool:
+        jobs = {pool.submit(run, test, options.sim, options.timeout): name for name, test in tests.items()}
+        for job in concurrent.futures.as_completed(jobs):
+            name = jobs[job]
+            reason, log, seconds = job.result()
+            if reason is None:
+                passed += 1
+                note = ", listed as failing: trim known_failing.list" if name in known else ""
+                print(f"PASS  {name} ({seconds:.1f} s{note})", flush=True)
+            elif name in known:
+                known_failing += 1
+                print(f"KNOWN {name}: {reason} ({known[name]}); {log}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {name}: {reason}; {log}", flush=True)
+
+    if len(tests) == 0:
+        print("no test ran")
+    if known_failing:
+        print(f"known issues: {known_failing} failing as listed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

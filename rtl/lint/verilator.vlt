@@ -1,0 +1,3 @@
+`verilator_config
+
+// Waivers, each with its reason
