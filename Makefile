@@ -12,6 +12,7 @@ J ?= 4
 ONLY ?=
 TEST_TIMEOUT ?= 600
 MODEL_TIMEOUT ?= 300
+MODEL_THREADS ?= 2
 BUILD := build
 
 .PHONY: ci lint test elab model tools clean
@@ -43,7 +44,7 @@ model: $(patsubst model/%.m,model-%,$(MODELS))
 model-%: model/%.m
 	@command -v rumur >/dev/null || { echo "rumur not found: install it (apt-get install rumur)"; exit 1; }
 	mkdir -p $(BUILD)/model
-	rumur --output $(BUILD)/model/$*.c $<
+	rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$*.c $<
 	cc -O2 -mcx16 -pthread -o $(BUILD)/model/$* $(BUILD)/model/$*.c
 	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$*
 
