@@ -1,0 +1,363 @@
+// Control unit
+
+module txd_ctrl
+  import txd_pkg::*;
+  import txd_regs_pkg::*;
+  import txd_ctrl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_units_init_done,
+
+    // AXI4-Lite registers
+    input  logic [  AXIL_ADDR_W-1:0] i_s_axil_awaddr,
+    input  logic                     i_s_axil_awvalid,
+    output logic                     o_s_axil_awready,
+    input  logic [  AXIL_DATA_W-1:0] i_s_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0] i_s_axil_wstrb,
+    input  logic                     i_s_axil_wvalid,
+    output logic                     o_s_axil_wready,
+    output logic [              1:0] o_s_axil_bresp,
+    output logic                     o_s_axil_bvalid,
+    input  logic                     i_s_axil_bready,
+    input  logic [  AXIL_ADDR_W-1:0] i_s_axil_araddr,
+    input  logic                     i_s_axil_arvalid,
+    output logic                     o_s_axil_arready,
+    output logic [  AXIL_DATA_W-1:0] o_s_axil_rdata,
+    output logic [              1:0] o_s_axil_rresp,
+    output logic                     o_s_axil_rvalid,
+    input  logic                     i_s_axil_rready,
+    output logic                     o_irq,
+
+    // Configuration
+    output group_desc_t                   o_group_desc    [NUM_VSLOTS][  NUM_GROUPS],
+    output profile_t                      o_profile       [NUM_VSLOTS][NUM_PROFILES],
+    output logic                          o_active_valid,
+    output logic                          o_active_slot,
+    output epoch_t                        o_slot_epoch    [NUM_VSLOTS],
+    output logic        [           31:0] o_byte_limit,
+    output logic        [            5:0] o_warp_threshold,
+    output logic        [           15:0] o_oldest_bound,
+    output addr_t                         o_ctx_base,
+    output logic        [CTX_FLOWS_W-1:0] o_ctx_flows,
+    output logic                          o_input_open,
+
+    // Context array clear
+    output logic o_ctx_clear_start,
+    input  logic i_ctx_clear_done,
+
+    // Class map reads through the L2
+    output logic     o_l2_req_valid,
+    input  logic     i_l2_req_ready,
+    output l2_req_t  o_l2_req,
+    input  logic     i_l2_resp_valid,
+    output logic     o_l2_resp_ready,
+    input  l2_resp_t i_l2_resp,
+
+    // Class RAM rows
+    output logic      o_class_wr_valid,
+    output class_wr_t o_class_wr,
+
+    // Version counts and retirement
+    input  vcount_t i_vcount,
+    input  logic    i_seg_released,
+    input  logic    i_seg_released_slot,
+    output logic    o_l1_clear,
+    output logic    o_l1_clear_slot,
+    output logic    o_l2_sweep,
+    output logic    o_l2_sweep_slot,
+    input  logic    i_l2_sweep_done,
+
+    // Errors and statistics
+    input err_pulse_t                    i_err,
+    input cluster_stats_t                i_cluster_stats     [NUM_CLUSTERS],
+    input logic                          i_stat_seg_in,
+    input logic           [         6:0] i_stat_bytes_in,
+    input logic                          i_stat_event,
+    input logic                          i_stat_in_stall,
+    input logic           [L2_BANKS-1:0] i_stat_l2_miss,
+    input logic                          i_stat_ctx_miss,
+    input logic                          i_stat_ctx_writeback,
+    input logic                          i_stat_rebind
+);
+
+  logic                            ready_r;
+  logic                            input_open_r;
+
+  logic                            wr_valid;
+  logic        [  AXIL_ADDR_W-1:0] wr_addr;
+  logic        [  AXIL_DATA_W-1:0] wr_data;
+  logic        [AXIL_DATA_W/8-1:0] wr_strb;
+  logic                            wr_err;
+  logic                            rd_valid;
+  logic        [  AXIL_ADDR_W-1:0] rd_addr;
+  logic                            rd_resp_valid;
+  logic        [  AXIL_DATA_W-1:0] rd_data;
+  logic                            rd_err;
+
+  logic                            commit_start;
+  logic                            commit_slot;
+  logic                            commit_busy;
+  logic                            commit_done;
+  logic                            commit_fail;
+  logic                            ctx_clear_busy;
+  logic                            flow_adj;
+  logic                            flow_adj_slot;
+  logic                            retire;
+
+  slot_state_e                     slot_state     [  NUM_VSLOTS];
+  epoch_t                          epoch;
+  flow_cnt_t                       slot_flows     [  NUM_VSLOTS];
+  seg_cnt_t                        slot_segs      [  NUM_VSLOTS];
+  logic        [     NUM_INTS-1:0] int_set;
+
+  cnt_inc_t                        cnt_inc        [NUM_COUNTERS];
+  cnt_t                            counters       [NUM_COUNTERS];
+  cnt_inc_t                        steps;
+  cnt_inc_t                        issue_lanes;
+  cnt_inc_t                        l1_misses;
+  cnt_inc_t                        conflicts;
+  cnt_inc_t                        mshr_full;
+  cnt_inc_t                        window_fetch;
+  cnt_inc_t                        l2_misses;
+
+  // Open the register port once every unit is initialized
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r      <= 1'b0;
+      input_open_r <= 1'b0;
+    end else begin
+      ready_r <= i_units_init_done;
+      if (commit_done) input_open_r <= 1'b1;
+    end
+  end
+
+  assign o_input_open = input_open_r;
+
+  txd_ctrl_axil u_axil (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_open          (ready_r),
+      .i_s_axil_awaddr (i_s_axil_awaddr),
+      .i_s_axil_awvalid(i_s_axil_awvalid),
+      .o_s_axil_awready(o_s_axil_awready),
+      .i_s_axil_wdata  (i_s_axil_wdata),
+      .i_s_axil_wstrb  (i_s_axil_wstrb),
+      .i_s_axil_wvalid (i_s_axil_wvalid),
+      .o_s_axil_wready (o_s_axil_wready),
+      .o_s_axil_bresp  (o_s_axil_bresp),
+      .o_s_axil_bvalid (o_s_axil_bvalid),
+      .i_s_axil_bready (i_s_axil_bready),
+      .i_s_axil_araddr (i_s_axil_araddr),
+      .i_s_axil_arvalid(i_s_axil_arvalid),
+      .o_s_axil_arready(o_s_axil_arready),
+      .o_s_axil_rdata  (o_s_axil_rdata),
+      .o_s_axil_rresp  (o_s_axil_rresp),
+      .o_s_axil_rvalid (o_s_axil_rvalid),
+      .i_s_axil_rready (i_s_axil_rready),
+      .o_wr_valid      (wr_valid),
+      .o_wr_addr       (wr_addr),
+      .o_wr_data       (wr_data),
+      .o_wr_strb       (wr_strb),
+      .i_wr_err        (wr_err),
+      .o_rd_valid      (rd_valid),
+      .o_rd_addr       (rd_addr),
+      .i_rd_valid      (rd_resp_valid),
+      .i_rd_data       (rd_data),
+      .i_rd_err        (rd_err)
+  );
+
+  // Collect interrupt sources
+  always_comb begin
+    int_set = '0;
+    int_set[INT_COMMIT_DONE] = commit_done;
+    int_set[INT_COMMIT_FAIL] = commit_fail;
+    int_set[INT_RETIRE] = retire;
+    int_set[INT_TABLE_READ_ERR] = i_err.table_read_err;
+    int_set[INT_TABLE_ERR] = i_err.table_err;
+    int_set[INT_CTX_READ_ERR] = i_err.ctx_read_err;
+    int_set[INT_CTX_WRITE_ERR] = i_err.ctx_write_err;
+    int_set[INT_MALFORMED] = i_err.malformed || i_err.oversize;
+    int_set[INT_INVALID_CTX] = i_err.invalid_ctx_start;
+  end
+
+  txd_ctrl_regs u_regs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wr_valid      (wr_valid),
+      .i_wr_addr       (wr_addr),
+      .i_wr_data       (wr_data),
+      .i_wr_strb       (wr_strb),
+      .o_wr_err        (wr_err),
+      .i_rd_valid      (rd_valid),
+      .i_rd_addr       (rd_addr),
+      .o_rd_valid      (rd_resp_valid),
+      .o_rd_data       (rd_data),
+      .o_rd_err        (rd_err),
+      .i_ready         (ready_r),
+      .i_slot_state    (slot_state),
+      .i_active_valid  (o_active_valid),
+      .i_active_slot   (o_active_slot),
+      .i_commit_busy   (commit_busy),
+      .i_ctx_clear_busy(ctx_clear_busy),
+      .i_input_open    (input_open_r),
+      .i_epoch         (epoch),
+      .i_slot_epoch    (o_slot_epoch),
+      .i_slot_flows    (slot_flows),
+      .i_slot_segs     (slot_segs),
+      .i_counters      (counters),
+      .i_int_set       (int_set),
+      .i_err_flow_valid(i_err.ctx_read_err),
+      .i_err_flow      (i_err.ctx_read_err_flow),
+      .o_commit_start  (commit_start),
+      .o_commit_slot   (commit_slot),
+      .o_flow_adj      (flow_adj),
+      .o_flow_adj_slot (flow_adj_slot),
+      .o_group_desc    (o_group_desc),
+      .o_profile       (o_profile),
+      .o_byte_limit    (o_byte_limit),
+      .o_warp_threshold(o_warp_threshold),
+      .o_oldest_bound  (o_oldest_bound),
+      .o_ctx_base      (o_ctx_base),
+      .o_ctx_flows     (o_ctx_flows),
+      .o_irq           (o_irq)
+  );
+
+  txd_commit_seq u_commit_seq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (commit_start),
+      .i_slot           (commit_slot),
+      .i_group_desc     (o_group_desc),
+      .o_busy           (commit_busy),
+      .o_done           (commit_done),
+      .o_fail           (commit_fail),
+      .o_ctx_clear_start(o_ctx_clear_start),
+      .i_ctx_clear_done (i_ctx_clear_done),
+      .o_ctx_clear_busy (ctx_clear_busy),
+      .o_l2_req_valid   (o_l2_req_valid),
+      .i_l2_req_ready   (i_l2_req_ready),
+      .o_l2_req         (o_l2_req),
+      .i_l2_resp_valid  (i_l2_resp_valid),
+      .o_l2_resp_ready  (o_l2_resp_ready),
+      .i_l2_resp        (i_l2_resp),
+      .o_class_wr_valid (o_class_wr_valid),
+      .o_class_wr       (o_class_wr)
+  );
+
+  txd_version_mgr u_version_mgr (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_commit_start     (commit_start),
+      .i_commit_slot      (commit_slot),
+      .i_commit_done      (commit_done),
+      .i_commit_fail      (commit_fail),
+      .i_vcount           (i_vcount),
+      .i_seg_released     (i_seg_released),
+      .i_seg_released_slot(i_seg_released_slot),
+      .i_flow_adj         (flow_adj),
+      .i_flow_adj_slot    (flow_adj_slot),
+      .o_l1_clear         (o_l1_clear),
+      .o_l1_clear_slot    (o_l1_clear_slot),
+      .o_l2_sweep         (o_l2_sweep),
+      .o_l2_sweep_slot    (o_l2_sweep_slot),
+      .i_l2_sweep_done    (i_l2_sweep_done),
+      .o_retire           (retire),
+      .o_slot_state       (slot_state),
+      .o_active_valid     (o_active_valid),
+      .o_active_slot      (o_active_slot),
+      .o_epoch            (epoch),
+      .o_slot_epoch       (o_slot_epoch),
+      .o_slot_flows       (slot_flows),
+      .o_slot_segs        (slot_segs)
+  );
+
+  // Sum the cluster statistics
+  always_comb begin
+    steps        = '0;
+    issue_lanes  = '0;
+    l1_misses    = '0;
+    conflicts    = '0;
+    mshr_full    = '0;
+    window_fetch = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      steps        = steps + cnt_inc_t'(i_cluster_stats[c].useful_steps);
+      issue_lanes  = issue_lanes + cnt_inc_t'(i_cluster_stats[c].issue_lanes);
+      l1_misses    = l1_misses + cnt_inc_t'(i_cluster_stats[c].misses);
+      conflicts    = conflicts + cnt_inc_t'(i_cluster_stats[c].losers);
+      mshr_full    = mshr_full + cnt_inc_t'(i_cluster_stats[c].mshr_full);
+      window_fetch = window_fetch + cnt_inc_t'(i_cluster_stats[c].window_fetch);
+    end
+    l2_misses = '0;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      l2_misses = l2_misses + cnt_inc_t'(i_stat_l2_miss[b]);
+    end
+  end
+
+  // Map the sources to counters
+  always_comb begin
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      cnt_inc[i] = '0;
+    end
+    cnt_inc[CNT_SEG_IN]         = cnt_inc_t'(i_stat_seg_in);
+    cnt_inc[CNT_BYTES_IN]       = cnt_inc_t'(i_stat_bytes_in);
+    cnt_inc[CNT_SEG_OUT]        = cnt_inc_t'(i_seg_released);
+    cnt_inc[CNT_EVENTS]         = cnt_inc_t'(i_stat_event);
+    cnt_inc[CNT_STEPS]          = steps;
+    cnt_inc[CNT_ISSUE_LANES]    = issue_lanes;
+    cnt_inc[CNT_L1_MISSES]      = l1_misses;
+    cnt_inc[CNT_CONFLICTS]      = conflicts;
+    cnt_inc[CNT_MSHR_FULL]      = mshr_full;
+    cnt_inc[CNT_L2_MISSES]      = l2_misses;
+    cnt_inc[CNT_IN_STALLS]      = cnt_inc_t'(i_stat_in_stall);
+    cnt_inc[CNT_TABLE_READ_ERR] = cnt_inc_t'(i_err.table_read_err);
+    cnt_inc[CNT_TABLE_ERR]      = cnt_inc_t'(i_err.table_err);
+    cnt_inc[CNT_CTX_READ_ERR]   = cnt_inc_t'(i_err.ctx_read_err);
+    cnt_inc[CNT_CTX_WRITE_ERR]  = cnt_inc_t'(i_err.ctx_write_err);
+    cnt_inc[CNT_MALFORMED]      = cnt_inc_t'(i_err.malformed);
+    cnt_inc[CNT_OVERSIZE]       = cnt_inc_t'(i_err.oversize);
+    cnt_inc[CNT_ZERO_LEN]       = cnt_inc_t'(i_err.zero_len);
+    cnt_inc[CNT_INVALID_CTX]    = cnt_inc_t'(i_err.invalid_ctx_start);
+    cnt_inc[CNT_WINDOW_FETCH]   = window_fetch;
+    cnt_inc[CNT_CTX_MISSES]     = cnt_inc_t'(i_stat_ctx_miss);
+    cnt_inc[CNT_CTX_WRITEBACKS] = cnt_inc_t'(i_stat_ctx_writeback);
+    cnt_inc[CNT_REBINDS]        = cnt_inc_t'(i_stat_rebind);
+  end
+
+  txd_counters u_counters (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_inc     (cnt_inc),
+      .o_counters(counters)
+  );
+
+`ifndef SYNTHESIS
+  // Outputs quiet in reset
+  logic ports_closed;
+  assign ports_closed = !o_s_axil_awready && !o_s_axil_wready && !o_s_axil_arready &&
+      !o_s_axil_bvalid && !o_s_axil_rvalid && !o_l2_req_valid && !o_l2_resp_ready &&
+      !o_class_wr_valid && !o_ctx_clear_start && !o_l1_clear && !o_l2_sweep && !o_irq &&
+      !o_input_open && !o_active_valid;
+  a_reset_closed :
+  assert property (@(posedge i_clk) (!i_rst_n) [* 2] |-> ports_closed)
+  else $error("txd_ctrl: output active in reset");
+
+  // Register port closed until ready
+  a_closed_until_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !ready_r |-> !o_s_axil_awready && !o_s_axil_arready && !o_s_axil_wready)
+  else $error("txd_ctrl: register port open before the block is ready");
+
+  // Data inputs open only with an active slot
+  a_open_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_input_open |-> o_active_valid)
+  else $error("txd_ctrl: input open with no active slot");
+
+  // One class RAM row per cycle, only while a slot loads
+  a_class_wr_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_class_wr_valid |-> (o_class_wr.slot ? slot_state[1] : slot_state[0]) == SLOT_LOADING)
+  else $error("txd_ctrl: class RAM written for a slot that is not loading");
+`endif
+
+endmodule

@@ -1,0 +1,564 @@
+// Control register file
+
+module txd_ctrl_regs
+  import txd_pkg::*;
+  import txd_regs_pkg::*;
+  import txd_ctrl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Register access
+    input  logic                     i_wr_valid,
+    input  logic [  AXIL_ADDR_W-1:0] i_wr_addr,
+    input  logic [  AXIL_DATA_W-1:0] i_wr_data,
+    input  logic [AXIL_DATA_W/8-1:0] i_wr_strb,
+    output logic                     o_wr_err,
+    input  logic                     i_rd_valid,
+    input  logic [  AXIL_ADDR_W-1:0] i_rd_addr,
+    output logic                     o_rd_valid,
+    output logic [  AXIL_DATA_W-1:0] o_rd_data,
+    output logic                     o_rd_err,
+
+    // Status sources
+    input logic        i_ready,
+    input slot_state_e i_slot_state    [  NUM_VSLOTS],
+    input logic        i_active_valid,
+    input logic        i_active_slot,
+    input logic        i_commit_busy,
+    input logic        i_ctx_clear_busy,
+    input logic        i_input_open,
+    input epoch_t      i_epoch,
+    input epoch_t      i_slot_epoch    [  NUM_VSLOTS],
+    input flow_cnt_t   i_slot_flows    [  NUM_VSLOTS],
+    input seg_cnt_t    i_slot_segs     [  NUM_VSLOTS],
+    input cnt_t        i_counters      [NUM_COUNTERS],
+
+    // Interrupt sources
+    input logic     [NUM_INTS-1:0] i_int_set,
+    input logic                    i_err_flow_valid,
+    input flow_id_t                i_err_flow,
+
+    // Requests to the version manager
+    output logic o_commit_start,
+    output logic o_commit_slot,
+    output logic o_flow_adj,
+    output logic o_flow_adj_slot,
+
+    // Configuration
+    output group_desc_t                   o_group_desc    [NUM_VSLOTS][  NUM_GROUPS],
+    output profile_t                      o_profile       [NUM_VSLOTS][NUM_PROFILES],
+    output logic        [           31:0] o_byte_limit,
+    output logic        [            5:0] o_warp_threshold,
+    output logic        [           15:0] o_oldest_bound,
+    output addr_t                         o_ctx_base,
+    output logic        [CTX_FLOWS_W-1:0] o_ctx_flows,
+    output logic                          o_irq
+);
+
+  localparam int GROUP_REGION_W = $clog2(NUM_VSLOTS * GROUP_SLOT_STRIDE);
+  localparam int GROUP_SLOT_LSB = $clog2(GROUP_SLOT_STRIDE);
+  localparam int GROUP_LSB = $clog2(GROUP_STRIDE);
+  localparam int PROFILE_REGION_W = $clog2(NUM_VSLOTS * PROFILE_SLOT_STRIDE);
+  localparam int PROFILE_SLOT_LSB = $clog2(PROFILE_SLOT_STRIDE);
+  localparam int PROFILE_W = $clog2(NUM_PROFILES);
+  localparam int BLOCK_REGION_W = 8;
+  localparam int CNT_SEL_W = $clog2(NUM_COUNTERS);
+  localparam int PROFILE_COUNT_LSB = MAX_FLOW_GROUPS * GROUP_W;
+  localparam int DATA_BYTES = AXIL_DATA_W / 8;
+  localparam logic [31:0] WORD_ALIGN_MASK = 32'hFFFF_FFFC;
+  localparam logic [31:0] LINE_ALIGN_MASK = 32'hFFFF_FFC0;
+
+  typedef logic [AXIL_DATA_W-1:0] reg_word_t;
+  typedef logic [DATA_BYTES-1:0] reg_strb_t;
+
+  typedef enum logic [2:0] {
+    AREA_NONE,
+    AREA_BLOCK,
+    AREA_COUNTER,
+    AREA_GROUP,
+    AREA_PROFILE
+  } area_e;
+
+  typedef struct packed {
+    area_e                area;
+    reg_addr_t            word;
+    logic                 slot;
+    logic [GROUP_W-1:0]   group;
+    logic [4:0]           field;
+    logic [PROFILE_W-1:0] profile;
+  } decode_t;
+
+  // Split an address into area and indices
+  function automatic decode_t decode(input reg_addr_t addr);
+    decode_t d;
+    d.word = {addr[AW-1:2], 2'b00};
+    d.slot = 1'b0;
+    d.group = addr[GROUP_SLOT_LSB-1:GROUP_LSB];
+    d.field = addr[GROUP_LSB-1:0] & 5'h1C;
+    d.profile = addr[PROFILE_SLOT_LSB-1:2];
+    d.area = AREA_NONE;
+    if (addr[AW-1:BLOCK_REGION_W] == '0) begin
+      d.area = AREA_BLOCK;
+    end else if (addr[AW-1:BLOCK_REGION_W] == REG_CNT_BASE[AW-1:BLOCK_REGION_W]) begin
+      if (32'(addr[BLOCK_REGION_W-1:2]) < NUM_COUNTERS) begin
+        d.area = AREA_COUNTER;
+      end
+    end else if (addr[AW-1:GROUP_REGION_W] == REG_GROUP_BASE[AW-1:GROUP_REGION_W]) begin
+      d.area = AREA_GROUP;
+      d.slot = addr[GROUP_SLOT_LSB];
+    end else if (addr[AW-1:PROFILE_REGION_W] == REG_PROFILE_BASE[AW-1:PROFILE_REGION_W]) begin
+      d.area = AREA_PROFILE;
+      d.slot = addr[PROFILE_SLOT_LSB];
+    end
+    return d;
+  endfunction
+
+  // Byte-strobed update of a register word
+  function automatic reg_word_t merge(input reg_word_t old, input reg_word_t data,
+                                      input reg_strb_t strb);
+    reg_word_t word;
+    for (int b = 0; b < DATA_BYTES; b++) begin
+      word[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return word;
+  endfunction
+
+  // Register image of a group descriptor field
+  function automatic reg_word_t group_image(input group_desc_t gd, input logic [4:0] field);
+    reg_word_t word;
+    word = '0;
+    case (32'(field))
+      GD_TBL_BASE_LO: word = gd.table_base[31:0];
+      GD_TBL_BASE_HI: word[ADDR_W-33:0] = gd.table_base[ADDR_W-1:32];
+      GD_TBL_CFG: begin
+        word[STATE_BITS_W-1:0] = gd.state_bits;
+        word[8+:ROW_SHIFT_W]   = gd.row_shift;
+        word[16+:L1_BANK_W]    = gd.base_hash;
+      end
+      GD_START_STATE: word[STATE_W-1:0] = gd.start_state;
+      GD_CLASS_MAP_LO: word = gd.class_map[31:0];
+      GD_CLASS_MAP_HI: word[ADDR_W-33:0] = gd.class_map[ADDR_W-1:32];
+      GD_MATCH_BASE_LO: word = gd.match_base[31:0];
+      GD_MATCH_BASE_HI: word[ADDR_W-33:0] = gd.match_base[ADDR_W-1:32];
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic reg_word_t profile_image(input profile_t prof);
+    reg_word_t word;
+    word = '0;
+    word[PROFILE_COUNT_LSB-1:0] = prof.groups;
+    word[PROFILE_COUNT_LSB+:3] = prof.count;
+    return word;
+  endfunction
+
+  decode_t                       wr_dec;
+  decode_t                       rd_dec;
+  logic        [   NUM_INTS-1:0] wr_masked;
+  logic                          wr_slot_free;
+  logic                          wr_ok;
+  logic                          commit_ok;
+  logic                          flow_adj_ok;
+  logic                          ctx_flows_ok;
+  logic                          profile_ok;
+
+  group_desc_t                   group_r          [NUM_VSLOTS][  NUM_GROUPS];
+  bank_hash_t                    base_hash_r      [NUM_VSLOTS][  NUM_GROUPS];
+  profile_t                      profile_r        [NUM_VSLOTS][NUM_PROFILES];
+  logic        [           31:0] byte_limit_r;
+  logic        [            5:0] warp_threshold_r;
+  logic        [           15:0] oldest_bound_r;
+  addr_t                         ctx_base_r;
+  logic        [CTX_FLOWS_W-1:0] ctx_flows_r;
+  logic                          ctx_locked_r;
+  logic        [   NUM_INTS-1:0] int_status_r;
+  logic        [   NUM_INTS-1:0] int_enable_r;
+  logic        [   NUM_INTS-1:0] int_set;
+  logic        [   NUM_INTS-1:0] int_clear;
+  logic                          commit_err_r;
+  logic                          commit_start_r;
+  logic                          commit_slot_r;
+  logic                          flow_adj_r;
+  logic                          flow_adj_slot_r;
+  flow_id_t                      err_flow_r;
+  logic                          err_flow_valid_r;
+
+  reg_word_t                     rd_word;
+  logic                          rd_mapped;
+  logic                          rd_valid_r;
+  reg_word_t                     rd_data_r;
+  logic                          rd_err_r;
+
+  // Decode the write
+  assign wr_dec = decode(i_wr_addr);
+  always_comb begin
+    for (int i = 0; i < NUM_INTS; i++) begin
+      wr_masked[i] = i_wr_data[i] && i_wr_strb[i>>3];
+    end
+  end
+  assign wr_slot_free = (i_slot_state[wr_dec.slot] == SLOT_FREE);
+  assign commit_ok = !i_commit_busy && !commit_start_r && (i_slot_state[wr_masked[0]] == SLOT_FREE);
+  assign flow_adj_ok = (i_slot_flows[wr_masked[0]] != '0) && !flow_adj_r;
+  assign ctx_flows_ok = !i_wr_strb[0] || (32'(i_wr_data[CTX_FLOWS_W-1:0]) <= CTX_FLOWS_MAX);
+  assign profile_ok = !i_wr_strb[PROFILE_COUNT_LSB/8] ||
+      (32'(i_wr_data[PROFILE_COUNT_LSB+:3]) <= MAX_FLOW_GROUPS);
+
+  // Decide whether the write is taken
+  always_comb begin
+    wr_ok = 1'b0;
+    case (wr_dec.area)
+      AREA_BLOCK: begin
+        case (wr_dec.word)
+          REG_COMMIT: wr_ok = commit_ok;
+          REG_INT_STATUS, REG_INT_ENABLE, REG_BYTE_LIMIT, REG_WARP_CTRL: wr_ok = 1'b1;
+          REG_CTX_BASE_LO, REG_CTX_BASE_HI: wr_ok = !ctx_locked_r;
+          REG_CTX_FLOWS: wr_ok = !ctx_locked_r && ctx_flows_ok;
+          REG_FLOW_ADJ: wr_ok = flow_adj_ok;
+          default: wr_ok = 1'b0;
+        endcase
+      end
+      AREA_GROUP: wr_ok = wr_slot_free;
+      AREA_PROFILE: wr_ok = wr_slot_free && profile_ok;
+      default: wr_ok = 1'b0;
+    endcase
+  end
+
+  assign o_wr_err = !wr_ok;
+
+  // Block registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      byte_limit_r     <= BYTE_LIMIT_RESET;
+      warp_threshold_r <= WARP_THRESHOLD_RESET;
+      oldest_bound_r   <= OLDEST_BOUND_RESET;
+      ctx_base_r       <= '0;
+      ctx_flows_r      <= CTX_FLOWS_RESET;
+      ctx_locked_r     <= 1'b0;
+      int_enable_r     <= '0;
+      commit_start_r   <= 1'b0;
+      commit_slot_r    <= 1'b0;
+      flow_adj_r       <= 1'b0;
+      flow_adj_slot_r  <= 1'b0;
+    end else begin
+      commit_start_r <= 1'b0;
+      flow_adj_r     <= 1'b0;
+      if (i_wr_valid && wr_ok && wr_dec.area == AREA_BLOCK) begin
+        case (wr_dec.word)
+          REG_COMMIT: begin
+            commit_start_r <= 1'b1;
+            commit_slot_r  <= wr_masked[0];
+            ctx_locked_r   <= 1'b1;
+          end
+          REG_INT_ENABLE: begin
+            if (i_wr_strb[0]) int_enable_r[7:0] <= i_wr_data[7:0];
+            if (i_wr_strb[1]) int_enable_r[NUM_INTS-1:8] <= i_wr_data[NUM_INTS-1:8];
+          end
+          REG_BYTE_LIMIT: begin
+            byte_limit_r <= merge(byte_limit_r, i_wr_data, i_wr_strb);
+          end
+          REG_WARP_CTRL: begin
+            if (i_wr_strb[0]) warp_threshold_r <= i_wr_data[5:0];
+            if (i_wr_strb[2]) oldest_bound_r[7:0] <= i_wr_data[23:16];
+            if (i_wr_strb[3]) oldest_bound_r[15:8] <= i_wr_data[31:24];
+          end
+          REG_CTX_BASE_LO: begin
+            ctx_base_r[31:0] <= merge(ctx_base_r[31:0], i_wr_data, i_wr_strb) & LINE_ALIGN_MASK;
+          end
+          REG_CTX_BASE_HI: begin
+            if (i_wr_strb[0]) ctx_base_r[ADDR_W-1:32] <= i_wr_data[ADDR_W-33:0];
+          end
+          REG_CTX_FLOWS: begin
+            if (i_wr_strb[0]) ctx_flows_r <= i_wr_data[CTX_FLOWS_W-1:0];
+          end
+          REG_FLOW_ADJ: begin
+            flow_adj_r      <= 1'b1;
+            flow_adj_slot_r <= wr_masked[0];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Group descriptors of free slots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_VSLOTS; s++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          group_r[s][g] <= '0;
+        end
+      end
+    end else if (i_wr_valid && wr_ok && wr_dec.area == AREA_GROUP) begin
+      for (int s = 0; s < NUM_VSLOTS; s++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          if (wr_dec.slot == 1'(s) && wr_dec.group == GROUP_W'(g)) begin
+            case (32'(wr_dec.field))
+              GD_TBL_BASE_LO: begin
+                group_r[s][g].table_base[31:0] <=
+                    merge(group_r[s][g].table_base[31:0], i_wr_data, i_wr_strb) & WORD_ALIGN_MASK;
+              end
+              GD_TBL_BASE_HI: begin
+                if (i_wr_strb[0]) group_r[s][g].table_base[ADDR_W-1:32] <= i_wr_data[7:0];
+              end
+              GD_TBL_CFG: begin
+                if (i_wr_strb[0]) group_r[s][g].state_bits <= i_wr_data[STATE_BITS_W-1:0];
+                if (i_wr_strb[1]) group_r[s][g].row_shift <= i_wr_data[8+:ROW_SHIFT_W];
+              end
+              GD_START_STATE: begin
+                if (i_wr_strb[0]) group_r[s][g].start_state[7:0] <= i_wr_data[7:0];
+                if (i_wr_strb[1]) group_r[s][g].start_state[15:8] <= i_wr_data[15:8];
+                if (i_wr_strb[2]) group_r[s][g].start_state[23:16] <= i_wr_data[23:16];
+              end
+              GD_CLASS_MAP_LO: begin
+                group_r[s][g].class_map[31:0] <=
+                    merge(group_r[s][g].class_map[31:0], i_wr_data, i_wr_strb) & LINE_ALIGN_MASK;
+              end
+              GD_CLASS_MAP_HI: begin
+                if (i_wr_strb[0]) group_r[s][g].class_map[ADDR_W-1:32] <= i_wr_data[7:0];
+              end
+              GD_MATCH_BASE_LO: begin
+                group_r[s][g].match_base[31:0] <=
+                    merge(group_r[s][g].match_base[31:0], i_wr_data, i_wr_strb) & WORD_ALIGN_MASK;
+              end
+              GD_MATCH_BASE_HI: begin
+                if (i_wr_strb[0]) group_r[s][g].match_base[ADDR_W-1:32] <= i_wr_data[7:0];
+              end
+              default: ;
+            endcase
+          end
+        end
+      end
+    end
+  end
+
+  // Hash the table bases one cycle behind, while the slot is still free
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_VSLOTS; s++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          base_hash_r[s][g] <= '0;
+        end
+      end
+    end else begin
+      for (int s = 0; s < NUM_VSLOTS; s++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          base_hash_r[s][g] <= line_hash(group_r[s][g].table_base[ADDR_W-1:LINE_OFFSET_W]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_VSLOTS; s++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        o_group_desc[s][g] = group_r[s][g];
+        o_group_desc[s][g].base_hash = base_hash_r[s][g];
+      end
+    end
+  end
+
+  // Profiles of free slots
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_VSLOTS; s++) begin
+        for (int p = 0; p < NUM_PROFILES; p++) begin
+          profile_r[s][p] <= '0;
+        end
+      end
+    end else if (i_wr_valid && wr_ok && wr_dec.area == AREA_PROFILE) begin
+      for (int s = 0; s < NUM_VSLOTS; s++) begin
+        for (int p = 0; p < NUM_PROFILES; p++) begin
+          if (wr_dec.slot == 1'(s) && wr_dec.profile == PROFILE_W'(p)) begin
+            if (i_wr_strb[0]) profile_r[s][p].groups[1:0] <= i_wr_data[7:0];
+            if (i_wr_strb[1]) profile_r[s][p].groups[3:2] <= i_wr_data[15:8];
+            if (i_wr_strb[2]) profile_r[s][p].count <= i_wr_data[PROFILE_COUNT_LSB+:3];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_profile = profile_r;
+
+  // Interrupt status
+  always_comb begin
+    int_set = i_int_set;
+    int_set[INT_REG_ERR] = (i_wr_valid && !wr_ok) || (i_rd_valid && !rd_mapped);
+  end
+
+  assign int_clear = (i_wr_valid && wr_dec.area == AREA_BLOCK && wr_dec.word == REG_INT_STATUS) ?
+      wr_masked : '0;
+
+  // Set wins over a clear in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int_status_r <= '0;
+    end else begin
+      int_status_r <= (int_status_r & ~int_clear) | int_set;
+    end
+  end
+
+  assign o_irq = |(int_status_r & int_enable_r);
+
+  // Commit error and context read error flow
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_err_r     <= 1'b0;
+      err_flow_r       <= '0;
+      err_flow_valid_r <= 1'b0;
+    end else begin
+      if (i_int_set[INT_COMMIT_FAIL]) begin
+        commit_err_r <= 1'b1;
+      end else if (i_wr_valid && wr_dec.area == AREA_BLOCK && wr_dec.word == REG_COMMIT) begin
+        commit_err_r <= !commit_ok;
+      end
+      if (i_err_flow_valid) begin
+        err_flow_r       <= i_err_flow;
+        err_flow_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  // Read image of one address
+  assign rd_dec = decode(i_rd_addr);
+
+  always_comb begin
+    rd_word   = '0;
+    rd_mapped = 1'b1;
+    case (rd_dec.area)
+      AREA_BLOCK: begin
+        case (rd_dec.word)
+          REG_ID:          rd_word = ID_VALUE;
+          REG_CONFIG: begin
+            rd_word[7:0]   = 8'(NUM_CLUSTERS);
+            rd_word[15:8]  = 8'(NUM_LANES);
+            rd_word[23:16] = 8'($clog2(L2_BANK_BYTES));
+            rd_word[31:24] = 8'(CTX_IDX_W);
+          end
+          REG_STATUS: begin
+            rd_word[ST_READY]          = i_ready;
+            rd_word[ST_ACTIVE_VALID]   = i_active_valid;
+            rd_word[ST_ACTIVE_SLOT]    = i_active_slot;
+            rd_word[ST_SLOT0_STATE+:2] = i_slot_state[0];
+            rd_word[ST_SLOT1_STATE+:2] = i_slot_state[1];
+            rd_word[ST_COMMIT_BUSY]    = i_commit_busy;
+            rd_word[ST_INPUT_OPEN]     = i_input_open;
+            rd_word[ST_COMMIT_ERR]     = commit_err_r;
+            rd_word[ST_CTX_CLEAR_BUSY] = i_ctx_clear_busy;
+          end
+          REG_EPOCH:       rd_word[EPOCH_W-1:0] = i_epoch;
+          REG_SLOT_EPOCH:  rd_word = {i_slot_epoch[1], i_slot_epoch[0]};
+          REG_COMMIT:      rd_word = '0;
+          REG_INT_STATUS:  rd_word[NUM_INTS-1:0] = int_status_r;
+          REG_INT_ENABLE:  rd_word[NUM_INTS-1:0] = int_enable_r;
+          REG_BYTE_LIMIT:  rd_word = byte_limit_r;
+          REG_WARP_CTRL: begin
+            rd_word[5:0]   = warp_threshold_r;
+            rd_word[31:16] = oldest_bound_r;
+          end
+          REG_CTX_BASE_LO: rd_word = ctx_base_r[31:0];
+          REG_CTX_BASE_HI: rd_word[ADDR_W-33:0] = ctx_base_r[ADDR_W-1:32];
+          REG_CTX_FLOWS:   rd_word[CTX_FLOWS_W-1:0] = ctx_flows_r;
+          REG_ERR_FLOW: begin
+            rd_word[FLOW_ID_W-1:0] = err_flow_r;
+            rd_word[31]            = err_flow_valid_r;
+          end
+          REG_FLOW_ADJ:    rd_word = '0;
+          REG_SLOT0_FLOWS: rd_word[FLOW_CNT_W-1:0] = i_slot_flows[0];
+          REG_SLOT1_FLOWS: rd_word[FLOW_CNT_W-1:0] = i_slot_flows[1];
+          REG_SLOT0_SEGS:  rd_word[SEG_CNT_W-1:0] = i_slot_segs[0];
+          REG_SLOT1_SEGS:  rd_word[SEG_CNT_W-1:0] = i_slot_segs[1];
+          default:         rd_mapped = 1'b0;
+        endcase
+      end
+      AREA_COUNTER: begin
+        for (int i = 0; i < NUM_COUNTERS; i++) begin
+          if (i_rd_addr[CNT_SEL_W+1:2] == CNT_SEL_W'(i)) rd_word = i_counters[i];
+        end
+      end
+      AREA_GROUP: rd_word = group_image(o_group_desc[rd_dec.slot][rd_dec.group], rd_dec.field);
+      AREA_PROFILE: rd_word = profile_image(profile_r[rd_dec.slot][rd_dec.profile]);
+      default: rd_mapped = 1'b0;
+    endcase
+  end
+
+  // Register the read result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+      rd_data_r  <= '0;
+      rd_err_r   <= 1'b0;
+    end else begin
+      rd_valid_r <= i_rd_valid;
+      if (i_rd_valid) begin
+        rd_data_r <= rd_mapped ? rd_word : '0;
+        rd_err_r  <= !rd_mapped;
+      end
+    end
+  end
+
+  assign o_rd_valid = rd_valid_r;
+  assign o_rd_data = rd_data_r;
+  assign o_rd_err = rd_err_r;
+
+  // Configuration outputs
+  assign o_byte_limit = byte_limit_r;
+  assign o_warp_threshold = warp_threshold_r;
+  assign o_oldest_bound = oldest_bound_r;
+  assign o_ctx_base = ctx_base_r;
+  assign o_ctx_flows = ctx_flows_r;
+  assign o_commit_start = commit_start_r;
+  assign o_commit_slot = commit_slot_r;
+  assign o_flow_adj = flow_adj_r;
+  assign o_flow_adj_slot = flow_adj_slot_r;
+
+`ifndef SYNTHESIS
+  // Slot registers change only while the slot is free
+  for (genvar s = 0; s < NUM_VSLOTS; s++) begin : g_slot_check
+    logic in_use;
+    logic [NUM_GROUPS*$bits(group_desc_t)-1:0] groups_flat;
+    logic [NUM_PROFILES*$bits(profile_t)-1:0] profiles_flat;
+    assign in_use = (i_slot_state[s] != SLOT_FREE);
+    for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+      assign groups_flat[g*$bits(group_desc_t)+:$bits(group_desc_t)] = group_r[s][g];
+    end
+    for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_profile
+      assign profiles_flat[p*$bits(profile_t)+:$bits(profile_t)] = profile_r[s][p];
+    end
+    a_slot_frozen :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) in_use && $past(
+        in_use
+    ) |-> $stable(
+        groups_flat
+    ) && $stable(
+        profiles_flat
+    ))
+    else $error("txd_ctrl_regs: slot %0d registers written while in use", s);
+  end
+
+  // Context layout fixed once committed
+  a_ctx_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_locked_r && $past(
+      ctx_locked_r
+  ) |-> $stable(
+      ctx_base_r
+  ) && $stable(
+      ctx_flows_r
+  ))
+  else $error("txd_ctrl_regs: context layout changed after the first commit");
+  a_ctx_flows_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ctx_flows_r) <= CTX_FLOWS_MAX)
+  else $error("txd_ctrl_regs: CTX_FLOWS out of range");
+
+  // Requests are single pulses
+  a_commit_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_start |=> !o_commit_start)
+  else $error("txd_ctrl_regs: commit start held");
+  a_irq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(int_status_r & int_enable_r))
+  else $error("txd_ctrl_regs: interrupt line disagrees with status");
+`endif
+
+endmodule

@@ -1,0 +1,203 @@
+/* Texoma-DFA register map */
+
+#ifndef TXD_REGS_H
+#define TXD_REGS_H
+
+/* Block registers */
+#define TXD_REG_ID              0x0000u
+#define TXD_REG_CONFIG          0x0004u
+#define TXD_REG_STATUS          0x0008u
+#define TXD_REG_EPOCH           0x000Cu
+#define TXD_REG_SLOT_EPOCH      0x0010u
+#define TXD_REG_COMMIT          0x0014u
+#define TXD_REG_INT_STATUS      0x0018u
+#define TXD_REG_INT_ENABLE      0x001Cu
+#define TXD_REG_BYTE_LIMIT      0x0020u
+#define TXD_REG_WARP_CTRL       0x0024u
+#define TXD_REG_CTX_BASE_LO     0x0028u
+#define TXD_REG_CTX_BASE_HI     0x002Cu
+#define TXD_REG_CTX_FLOWS       0x0030u
+#define TXD_REG_ERR_FLOW        0x0034u
+#define TXD_REG_FLOW_ADJ        0x0038u
+#define TXD_REG_SLOT0_FLOWS     0x0040u
+#define TXD_REG_SLOT1_FLOWS     0x0044u
+#define TXD_REG_SLOT0_SEGS      0x0048u
+#define TXD_REG_SLOT1_SEGS      0x004Cu
+
+/* Counters, 32-bit wrapping, read-only */
+#define TXD_REG_CNT_BASE        0x0100u
+#define TXD_REG_CNT(index)      (TXD_REG_CNT_BASE + 4u * (unsigned)(index))
+#define TXD_CNT_SEG_IN          0u
+#define TXD_CNT_BYTES_IN        1u
+#define TXD_CNT_SEG_OUT         2u
+#define TXD_CNT_EVENTS          3u
+#define TXD_CNT_STEPS           4u
+#define TXD_CNT_ISSUE_LANES     5u
+#define TXD_CNT_L1_MISSES       6u
+#define TXD_CNT_CONFLICTS       7u
+#define TXD_CNT_MSHR_FULL       8u
+#define TXD_CNT_L2_MISSES       9u
+#define TXD_CNT_IN_STALLS       10u
+#define TXD_CNT_TABLE_READ_ERR  11u
+#define TXD_CNT_TABLE_ERR       12u
+#define TXD_CNT_CTX_READ_ERR    13u
+#define TXD_CNT_CTX_WRITE_ERR   14u
+#define TXD_CNT_MALFORMED       15u
+#define TXD_CNT_OVERSIZE        16u
+#define TXD_CNT_ZERO_LEN        17u
+#define TXD_CNT_INVALID_CTX     18u
+#define TXD_CNT_WINDOW_FETCH    19u
+#define TXD_CNT_CTX_MISSES      20u
+#define TXD_CNT_CTX_WRITEBACKS  21u
+#define TXD_CNT_REBINDS         22u
+#define TXD_NUM_COUNTERS        23u
+
+/* Group descriptors of a slot */
+#define TXD_NUM_SLOTS           2u
+#define TXD_NUM_GROUPS          16u
+#define TXD_REG_GROUP_BASE      0x1000u
+#define TXD_GROUP_SLOT_STRIDE   0x200u
+#define TXD_GROUP_STRIDE        0x20u
+#define TXD_REG_GROUP(slot, group) \
+  (TXD_REG_GROUP_BASE + TXD_GROUP_SLOT_STRIDE * (unsigned)(slot) + \
+   TXD_GROUP_STRIDE * (unsigned)(group))
+#define TXD_GD_TBL_BASE_LO      0x00u
+#define TXD_GD_TBL_BASE_HI      0x04u
+#define TXD_GD_TBL_CFG          0x08u
+#define TXD_GD_START_STATE      0x0Cu
+#define TXD_GD_CLASS_MAP_LO     0x10u
+#define TXD_GD_CLASS_MAP_HI     0x14u
+#define TXD_GD_MATCH_BASE_LO    0x18u
+#define TXD_GD_MATCH_BASE_HI    0x1Cu
+
+/* Profile table of a slot */
+#define TXD_NUM_PROFILES        64u
+#define TXD_REG_PROFILE_BASE    0x2000u
+#define TXD_PROFILE_SLOT_STRIDE 0x100u
+#define TXD_REG_PROFILE(slot, profile) \
+  (TXD_REG_PROFILE_BASE + TXD_PROFILE_SLOT_STRIDE * (unsigned)(slot) + \
+   4u * (unsigned)(profile))
+
+/* ID */
+#define TXD_ID_VALUE            0x54584401u
+
+/* CONFIG fields */
+#define TXD_CONFIG_CLUSTERS_SHIFT   0u
+#define TXD_CONFIG_CLUSTERS_MASK    0x000000FFu
+#define TXD_CONFIG_LANES_SHIFT      8u
+#define TXD_CONFIG_LANES_MASK       0x0000FF00u
+#define TXD_CONFIG_L2_BANK_LOG_SHIFT 16u
+#define TXD_CONFIG_L2_BANK_LOG_MASK 0x00FF0000u
+#define TXD_CONFIG_CTX_LOG_SHIFT    24u
+#define TXD_CONFIG_CTX_LOG_MASK     0xFF000000u
+
+/* STATUS fields */
+#define TXD_ST_READY_SHIFT          0u
+#define TXD_ST_READY_MASK           0x00000001u
+#define TXD_ST_ACTIVE_VALID_SHIFT   1u
+#define TXD_ST_ACTIVE_VALID_MASK    0x00000002u
+#define TXD_ST_ACTIVE_SLOT_SHIFT    2u
+#define TXD_ST_ACTIVE_SLOT_MASK     0x00000004u
+#define TXD_ST_SLOT0_STATE_SHIFT    3u
+#define TXD_ST_SLOT0_STATE_MASK     0x00000018u
+#define TXD_ST_SLOT1_STATE_SHIFT    5u
+#define TXD_ST_SLOT1_STATE_MASK     0x00000060u
+#define TXD_ST_COMMIT_BUSY_SHIFT    7u
+#define TXD_ST_COMMIT_BUSY_MASK     0x00000080u
+#define TXD_ST_INPUT_OPEN_SHIFT     8u
+#define TXD_ST_INPUT_OPEN_MASK      0x00000100u
+#define TXD_ST_COMMIT_ERR_SHIFT     9u
+#define TXD_ST_COMMIT_ERR_MASK      0x00000200u
+#define TXD_ST_CTX_CLEAR_BUSY_SHIFT 10u
+#define TXD_ST_CTX_CLEAR_BUSY_MASK  0x00000400u
+
+/* Slot states in STATUS */
+#define TXD_SLOT_FREE           0u
+#define TXD_SLOT_LOADING        1u
+#define TXD_SLOT_ACTIVE         2u
+#define TXD_SLOT_RETIRING       3u
+
+/* EPOCH and SLOT_EPOCH fields */
+#define TXD_EPOCH_SHIFT             0u
+#define TXD_EPOCH_MASK              0x0000FFFFu
+#define TXD_SLOT_EPOCH0_SHIFT       0u
+#define TXD_SLOT_EPOCH0_MASK        0x0000FFFFu
+#define TXD_SLOT_EPOCH1_SHIFT       16u
+#define TXD_SLOT_EPOCH1_MASK        0xFFFF0000u
+
+/* COMMIT fields */
+#define TXD_COMMIT_SLOT_SHIFT       0u
+#define TXD_COMMIT_SLOT_MASK        0x00000001u
+
+/* INT_STATUS and INT_ENABLE bits */
+#define TXD_INT_COMMIT_DONE     (1u << 0)
+#define TXD_INT_COMMIT_FAIL     (1u << 1)
+#define TXD_INT_RETIRE          (1u << 2)
+#define TXD_INT_TABLE_READ_ERR  (1u << 3)
+#define TXD_INT_TABLE_ERR       (1u << 4)
+#define TXD_INT_CTX_READ_ERR    (1u << 5)
+#define TXD_INT_CTX_WRITE_ERR   (1u << 6)
+#define TXD_INT_MALFORMED       (1u << 7)
+#define TXD_INT_INVALID_CTX     (1u << 8)
+#define TXD_INT_REG_ERR         (1u << 9)
+#define TXD_INT_ALL_MASK        0x000003FFu
+
+/* WARP_CTRL fields */
+#define TXD_WARP_THRESHOLD_SHIFT    0u
+#define TXD_WARP_THRESHOLD_MASK     0x0000003Fu
+#define TXD_OLDEST_BOUND_SHIFT      16u
+#define TXD_OLDEST_BOUND_MASK       0xFFFF0000u
+
+/* CTX_BASE and CTX_FLOWS fields */
+#define TXD_CTX_BASE_LO_MASK        0xFFFFFFC0u
+#define TXD_CTX_BASE_HI_MASK        0x000000FFu
+#define TXD_CTX_FLOWS_SHIFT         0u
+#define TXD_CTX_FLOWS_MASK          0x0000001Fu
+#define TXD_CTX_FLOWS_MAX           20u
+
+/* ERR_FLOW fields */
+#define TXD_ERR_FLOW_ID_SHIFT       0u
+#define TXD_ERR_FLOW_ID_MASK        0x000FFFFFu
+#define TXD_ERR_FLOW_VALID_SHIFT    31u
+#define TXD_ERR_FLOW_VALID_MASK     0x80000000u
+
+/* FLOW_ADJ fields */
+#define TXD_FLOW_ADJ_SLOT_SHIFT     0u
+#define TXD_FLOW_ADJ_SLOT_MASK      0x00000001u
+
+/* Slot count fields */
+#define TXD_SLOT_FLOWS_MASK         0x001FFFFFu
+#define TXD_SLOT_SEGS_MASK          0x00000FFFu
+
+/* Group descriptor fields */
+#define TXD_GD_TBL_BASE_LO_MASK     0xFFFFFFFCu
+#define TXD_GD_TBL_BASE_HI_MASK     0x000000FFu
+#define TXD_GD_STATE_BITS_SHIFT     0u
+#define TXD_GD_STATE_BITS_MASK      0x0000001Fu
+#define TXD_GD_ROW_SHIFT_SHIFT      8u
+#define TXD_GD_ROW_SHIFT_MASK       0x00000700u
+#define TXD_GD_BASE_HASH_SHIFT      16u
+#define TXD_GD_BASE_HASH_MASK       0x003F0000u
+#define TXD_GD_START_STATE_MASK     0x00FFFFFFu
+#define TXD_GD_CLASS_MAP_LO_MASK    0xFFFFFFC0u
+#define TXD_GD_CLASS_MAP_HI_MASK    0x000000FFu
+#define TXD_GD_MATCH_BASE_LO_MASK   0xFFFFFFFCu
+#define TXD_GD_MATCH_BASE_HI_MASK   0x000000FFu
+
+/* Profile fields */
+#define TXD_PROFILE_GROUP_SHIFT(index) (4u * (unsigned)(index))
+#define TXD_PROFILE_GROUP_MASK(index)  (0xFu << TXD_PROFILE_GROUP_SHIFT(index))
+#define TXD_PROFILE_COUNT_SHIFT     16u
+#define TXD_PROFILE_COUNT_MASK      0x00070000u
+#define TXD_PROFILE_COUNT_MAX       4u
+
+/* Reset values */
+#define TXD_BYTE_LIMIT_RESET        0x00100000u
+#define TXD_WARP_THRESHOLD_RESET    24u
+#define TXD_OLDEST_BOUND_RESET      256u
+#define TXD_WARP_CTRL_RESET         0x01000018u
+#define TXD_CTX_FLOWS_RESET         20u
+#define TXD_INT_ENABLE_RESET        0x00000000u
+#define TXD_CTX_BASE_RESET          0x00000000u
+
+#endif
