@@ -1,0 +1,630 @@
+Texoma-DFA interface
+====================
+
+This document gives what you see at the ports and registers of the block, fully enough to build a testbench or a driver from it. The design behind the ports is described in the Texoma-DFA specification. Every figure is the full-size default of the package ``txd_pkg``.
+
+Clock and reset
+---------------
+
+The block runs on one clock, ``i_clk``, at 400 MHz. The reset ``i_rst_n`` is synchronous and active low. There is no other clock or reset.
+
+Reset clears all control state. RAM contents are not cleared, so the valid bits of the pending-flow table, the context cache and the L2 tags are swept after reset. While ``i_rst_n`` is low and until the sweep has finished, no port accepts a transfer: TREADY, AWREADY, WREADY, ARREADY, RREADY and BREADY are low, and no output valid is asserted. The block is ready at most 2,200 cycles after ``i_rst_n`` goes high, and ``STATUS.ready`` reads 1 from then on. The AXI4-Lite port accepts its first transfer in the cycle the block becomes ready.
+
+The packet input stays closed (TREADY low) after the block is ready, until the first COMMIT has completed. The first COMMIT after a reset also clears the flow context array in DRAM, because a reset does not clear DRAM and a context left valid from before the reset would otherwise be resumed with the wrong rule set.
+
+The AXI4 DRAM port must be reset together with the block, so that the fabric holds no response for a request issued before the reset. The block keeps RREADY and BREADY low while in reset and never matches a response to a request from before the reset.
+
+Ports of ``txd_inline_top``
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_s_axis_tvalid``, ``o_s_axis_tready``
+     - in, out
+     - 1
+     - Packet input handshake
+   * - ``i_s_axis_tdata``
+     - in
+     - 512
+     - Packet bytes, byte *i* of a beat in bits [8i+7:8i]
+   * - ``i_s_axis_tkeep``
+     - in
+     - 64
+     - Byte enables, contiguous from bit 0
+   * - ``i_s_axis_tlast``
+     - in
+     - 1
+     - Last beat of a packet
+   * - ``i_s_axis_tuser``
+     - in
+     - 28
+     - Input sideband, sampled on the first beat of a packet
+   * - ``o_m_axis_tvalid``, ``i_m_axis_tready``
+     - out, in
+     - 1
+     - Packet output handshake
+   * - ``o_m_axis_tdata``, ``o_m_axis_tkeep``, ``o_m_axis_tlast``
+     - out
+     - 512, 64, 1
+     - Released packet bytes
+   * - ``o_m_axis_tuser``
+     - out
+     - 64
+     - Flow ID and verdict, the same on every beat of a packet
+   * - ``o_ev_axis_tvalid``, ``i_ev_axis_tready``
+     - out, in
+     - 1
+     - Match event handshake
+   * - ``o_ev_axis_tdata``
+     - out
+     - 128
+     - Match event record
+   * - ``o_ev_axis_tlast``
+     - out
+     - 1
+     - Always 1, one record per transfer
+   * - ``o_m_axi_*``, ``i_m_axi_*``
+     - 
+     - 
+     - AXI4 master to DRAM: 7-bit IDs, 40-bit addresses, 512-bit data
+   * - ``i_s_axil_*``, ``o_s_axil_*``
+     - 
+     - 
+     - AXI4-Lite register slave: 16-bit addresses, 32-bit data
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, ``|(INT_STATUS & INT_ENABLE)``
+
+The AXI4 master carries the channels AW (id, addr, len, size, burst, valid, ready), W (data, strb, last, valid, ready), B (id, resp, valid, ready), AR (id, addr, len, size, burst, valid, ready) and R (id, data, resp, last, valid, ready). Every transfer is a single 64-byte beat: len 0, size 6, burst INCR, and an address aligned to 64 bytes. Reads with different IDs may complete in any order, and at most 128 reads are outstanding. RRESP or BRESP other than OKAY is an error.
+
+The AXI4-Lite slave carries AW (addr, valid, ready), W (data, strb, valid, ready), B (resp, valid, ready), AR (addr, valid, ready) and R (data, resp, valid, ready). A read takes three cycles from the address handshake.
+
+Packet input
+------------
+
+One AXI4-Stream packet is one segment of one flow. A flow is a TCP connection as seen by the reassembly ahead of the block, and its segments arrive in stream order. Beat *k* of a packet carries bytes 64k to 64k+63 of the segment.
+
+.. list-table:: Input TUSER, sampled on the first beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [19:0]
+     - flow_id
+     - Flow ID, 0 to 2^20 - 1, below 2^CTX_FLOWS
+   * - [25:20]
+     - svc
+     - Service class, indexes the profile table when the flow starts
+   * - [26]
+     - flow_start
+     - The segment starts a new flow with this ID
+   * - [27]
+     - flow_end
+     - The flow ends after this segment
+
+TKEEP must be contiguous from bit 0, and only the last beat may be partial. The following packets are still accepted and released in their flow's order:
+
+* A zero-length packet is one beat with TKEEP all zero and TLAST. It is a legal segment of length 0. It takes its place in the flow's order, applies its flow_start and flow_end, runs no scan and is released as one beat with TKEEP zero. It is counted in CNT_ZERO_LEN. Use it to end a flow that closes without payload.
+* A malformed packet has a beat whose TKEEP is not contiguous from bit 0, or a partial beat before TLAST. The bytes of each beat up to its highest set TKEEP bit are kept as received. The packet is not scanned, applies its flow flags, and is released with the malformed flag. It is counted in CNT_MALFORMED and raises INT_MALFORMED.
+* An oversize packet has more than 65,535 bytes. The first 65,535 bytes are kept and scanned, the rest are discarded, and the packet is released with the truncated flag. It is counted in CNT_OVERSIZE.
+
+The service class of a flow is taken from the segment that started it. Later segments' svc fields are ignored.
+
+Packet output
+-------------
+
+Every accepted packet leaves on the packet output exactly once, after its scan and all its events. Bytes leave as they arrived, 64 per beat, with TKEEP set for the bytes of the segment.
+
+.. list-table:: Output TUSER
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [19:0]
+     - flow_id
+     - Flow ID of the packet
+   * - [35:20]
+     - match_count
+     - Events of the segment, saturating at 65,535
+   * - [36]
+     - err
+     - A table read error, table error, match-record read error or context error touched the segment
+   * - [37]
+     - rescan
+     - The flow was moved to the active rule set at this segment
+   * - [38]
+     - truncated
+     - The packet was oversize and cut to 65,535 bytes
+   * - [39]
+     - malformed
+     - The packet was malformed and was not scanned
+   * - [55:40]
+     - epoch
+     - Epoch of the rule set that scanned the segment
+   * - [56]
+     - slot
+     - Version slot that scanned the segment
+   * - [63:57]
+     - 
+     - Zero
+
+Match events
+------------
+
+Each rule group of a flow walks the flow's bytes in order. When the walk enters an accepting state after byte *k* of a segment, one event is produced for each rule ID of that state.
+
+.. list-table:: Event record on ``o_ev_axis_tdata``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - rule
+     - Rule ID, 0xFFFF when the match record could not be read
+   * - [19:16]
+     - group
+     - Rule group ID
+   * - [35:20]
+     - seg_offset
+     - End of the match in the segment, exclusive (k + 1)
+   * - [55:36]
+     - flow_id
+     - Flow ID
+   * - [87:56]
+     - flow_offset
+     - End of the match in the flow, exclusive, modulo 2^32
+   * - [103:88]
+     - epoch
+     - Epoch of the rule set
+   * - [104]
+     - rescan
+     - The segment is the first after the flow moved to a new rule set
+   * - [105]
+     - slot
+     - Version slot
+   * - [127:106]
+     - 
+     - Zero
+
+Ordering
+--------
+
+The following orders hold, and no other order is promised.
+
+* Segments of one flow are scanned one at a time in arrival order, and released in arrival order. A flow's next segment never starts before every group of the previous one has finished.
+* Events of one flow leave in nondecreasing (segment, seg_offset) order. Among events with the same key, the group that comes first in the flow's profile entry leaves first, and the rule IDs of one accepting state leave in the order of its match list.
+* Every event of a segment leaves before that segment's packet is released. The two outputs are independent streams, so an event may leave after later packets of other flows.
+* Events and packets of different flows have no order between them.
+
+Each group's DFA state at the end of a segment is its start state for the flow's next segment, so a match can straddle segments.
+
+DRAM formats
+------------
+
+All multi-byte values in DRAM are little-endian. The block only reads the tables, class maps and match records, and writes only the context array.
+
+Transition table
+~~~~~~~~~~~~~~~~
+
+A group's table has 2^state_bits rows of 2^row_shift entries of 32 bits. The table base must be aligned to the table size, 2^(state_bits + row_shift + 2) bytes, so the entry for a state and a byte class is read at ``base | state << (row_shift + 2) | class << 2``.
+
+.. list-table:: Transition entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [23:0]
+     - next_state
+     - Next state; a value of 2^state_bits or more is a table error
+   * - [24]
+     - accept
+     - The next state accepts at least one rule
+   * - [25]
+     - list
+     - The next state's match record is a list
+   * - [31:26]
+     - 
+     - Must be zero
+
+Byte-class map
+~~~~~~~~~~~~~~
+
+Each group has a map of 256 bytes, aligned to 64 bytes. Byte *b* of the map holds the class of input byte value *b* in its low six bits, and its top two bits are ignored.
+
+Match records
+~~~~~~~~~~~~~
+
+The record of an accepting state *s* is the 32-bit word at ``match_base + 4s``. If the entry's list bit is 0, the rule ID is record[15:0]. If it is 1, record[31:24] is a count and record[23:0] is an even byte offset, and the rule IDs are ``count`` 16-bit words at ``match_base`` plus that offset. A count of zero gives no event.
+
+Flow contexts
+~~~~~~~~~~~~~
+
+The block keeps one 32-byte context per flow at ``CTX_BASE + 32 * flow_id``. The array holds 2^CTX_FLOWS contexts. The block writes contexts back when it evicts them from its cache and clears the whole array at the first COMMIT after reset, so you only allocate the memory. Its layout is given for debugging.
+
+.. list-table:: Context
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - valid
+   * - [1]
+     - version slot
+   * - [2]
+     - rescan pending
+   * - [3]
+     - context error
+   * - [9:4]
+     - service class
+   * - [12:10]
+     - group count
+   * - [31:16]
+     - next segment sequence number
+   * - [63:32]
+     - bytes since the flow was bound to its slot, saturating
+   * - [95:64]
+     - flow byte offset, modulo 2^32
+   * - [191:96]
+     - four 24-bit group states, group index 0 in the low bits
+   * - [207:192]
+     - four 4-bit group IDs
+   * - [255:208]
+     - zero
+
+Registers
+---------
+
+Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are ignored and byte strobes are honoured. A read of an unmapped address, a write to a read-only register and every refused write return SLVERR and set INT_STATUS.reg_err. A refused write has no effect.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ID
+     - RO
+     - 0x54584401
+     - Block identifier
+   * - 0x0004
+     - CONFIG
+     - RO
+     - build
+     - [7:0] clusters, [15:8] lanes per cluster, [23:16] log2 of the L2 bank size in bytes, [31:24] log2 of the context cache entries
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0
+     - See below
+   * - 0x000C
+     - EPOCH
+     - RO
+     - 0
+     - [15:0] epoch of the last successful COMMIT
+   * - 0x0010
+     - SLOT_EPOCH
+     - RO
+     - 0
+     - [15:0] epoch of slot 0, [31:16] epoch of slot 1
+   * - 0x0014
+     - COMMIT
+     - WO
+     - 
+     - [0] slot to commit
+   * - 0x0018
+     - INT_STATUS
+     - RW1C
+     - 0
+     - Interrupt causes, write 1 to clear
+   * - 0x001C
+     - INT_ENABLE
+     - RW
+     - 0
+     - Interrupt enables, same bits
+   * - 0x0020
+     - BYTE_LIMIT
+     - RW
+     - 0x00100000
+     - Bytes after which a flow on the old rule set moves to the active one
+   * - 0x0024
+     - WARP_CTRL
+     - RW
+     - 0x01000018
+     - [5:0] switch threshold in lanes, [31:16] oldest-first bound in cycles
+   * - 0x0028
+     - CTX_BASE_LO
+     - RW
+     - 0
+     - Context array base [31:0], writable before the first COMMIT only
+   * - 0x002C
+     - CTX_BASE_HI
+     - RW
+     - 0
+     - [7:0] context array base [39:32], writable before the first COMMIT only
+   * - 0x0030
+     - CTX_FLOWS
+     - RW
+     - 20
+     - [4:0] log2 of the number of contexts, 1 to 20, writable before the first COMMIT only, a larger value is refused
+   * - 0x0034
+     - ERR_FLOW
+     - RO
+     - 0
+     - [19:0] flow of the last context read error, [31] set once any has been latched
+   * - 0x0038
+     - FLOW_ADJ
+     - WO
+     - 
+     - [0] slot: subtract one from that slot's bound-flow count, refused when the count is zero
+   * - 0x0040
+     - SLOT0_FLOWS
+     - RO
+     - 0
+     - Flows bound to slot 0
+   * - 0x0044
+     - SLOT1_FLOWS
+     - RO
+     - 0
+     - Flows bound to slot 1
+   * - 0x0048
+     - SLOT0_SEGS
+     - RO
+     - 0
+     - Segments of slot 0 between start and release
+   * - 0x004C
+     - SLOT1_SEGS
+     - RO
+     - 0
+     - Segments of slot 1 between start and release
+   * - 0x0100 + 4n
+     - CNT[n]
+     - RO
+     - 0
+     - Statistics counters, 32 bits, wrapping
+   * - 0x1000 + 0x200s + 0x20g
+     - GROUP[s][g]
+     - RW
+     - 0
+     - Group descriptor *g* of slot *s*, eight words, writable while slot *s* is FREE
+   * - 0x2000 + 0x100s + 4p
+     - PROFILE[s][p]
+     - RW
+     - 0
+     - Profile entry *p* of slot *s*, writable while slot *s* is FREE
+
+.. list-table:: STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - ready
+     - Reset sweep done
+   * - [1]
+     - active_valid
+     - A slot is active
+   * - [2]
+     - active_slot
+     - The active slot
+   * - [4:3]
+     - slot0_state
+     - 0 FREE, 1 LOADING, 2 ACTIVE, 3 RETIRING
+   * - [6:5]
+     - slot1_state
+     - Same encoding
+   * - [7]
+     - commit_busy
+     - A COMMIT is in progress
+   * - [8]
+     - input_open
+     - The packet input is open
+   * - [9]
+     - commit_err
+     - The last COMMIT was refused or failed, cleared by the next accepted COMMIT
+   * - [10]
+     - ctx_clear_busy
+     - The context array is being cleared
+
+.. list-table:: INT_STATUS and INT_ENABLE
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - commit_done: a COMMIT completed and its slot is active
+   * - 1
+     - commit_fail: a read error during the class-map load failed a COMMIT
+   * - 2
+     - retire: a slot retired and is FREE
+   * - 3
+     - table_read_err: an AXI read error on a table line or match record
+   * - 4
+     - table_err: a next state beyond its group's state bits
+   * - 5
+     - ctx_read_err: an AXI read error on a context
+   * - 6
+     - ctx_write_err: an AXI write error on a context
+   * - 7
+     - malformed: a malformed packet
+   * - 8
+     - invalid_ctx: a segment without flow_start found no valid context
+   * - 9
+     - reg_err: a register access returned SLVERR
+
+.. list-table:: Group descriptor words (offset within GROUP[s][g])
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - TBL_BASE_LO
+     - Table base [31:0]
+   * - 0x04
+     - TBL_BASE_HI
+     - [7:0] table base [39:32]
+   * - 0x08
+     - TBL_CFG
+     - [4:0] state_bits, 1 to 24; [10:8] row_shift, 0 to 6; [21:16] bank hash of the table base, read-only
+   * - 0x0C
+     - START_STATE
+     - [23:0] start state
+   * - 0x10
+     - CLASS_MAP_LO
+     - Class map address [31:6], bits [5:0] ignored
+   * - 0x14
+     - CLASS_MAP_HI
+     - [7:0] class map address [39:32]
+   * - 0x18
+     - MATCH_BASE_LO
+     - Match record base [31:0]
+   * - 0x1C
+     - MATCH_BASE_HI
+     - [7:0] match record base [39:32]
+
+A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 1, [11:8] group 2, [15:12] group 3 and [18:16] the count, 0 to 4. A write with a count above 4 is refused. A flow whose profile count is 0 is not scanned, and its packets are released in order with no events.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - n
+     - Counter
+   * - 0
+     - Segments accepted
+   * - 1
+     - Bytes accepted
+   * - 2
+     - Segments released
+   * - 3
+     - Events sent
+   * - 4
+     - Useful lane steps
+   * - 5
+     - Lanes issued
+   * - 6
+     - L1 misses
+   * - 7
+     - Bank-conflict losers
+   * - 8
+     - Misses refused for want of an MSHR
+   * - 9
+     - L2 misses
+   * - 10
+     - Cycles with TVALID high and TREADY low
+   * - 11
+     - Table read errors
+   * - 12
+     - Table errors
+   * - 13
+     - Context read errors
+   * - 14
+     - Context write errors
+   * - 15
+     - Malformed packets
+   * - 16
+     - Oversize packets
+   * - 17
+     - Zero-length packets
+   * - 18
+     - Segments that found no valid context
+   * - 19
+     - Window fetches
+   * - 20
+     - Context cache misses
+   * - 21
+     - Context write-backs
+   * - 22
+     - Flows moved to a new rule set
+
+Loading a rule set
+------------------
+
+A version slot is FREE, LOADING, ACTIVE or RETIRING. To load a rule set:
+
+1. Write the transition tables, class maps and match records into DRAM.
+2. Write the group descriptors and profile table of a FREE slot.
+3. Write COMMIT with that slot. Before the first COMMIT after a reset, also write CTX_BASE and CTX_FLOWS.
+
+The block then clears the context array if this is the first COMMIT since reset, reads the 16 class maps of the slot into every lane, makes the slot ACTIVE, makes the previously active slot RETIRING, increments EPOCH, records it as the slot's epoch and raises commit_done. The packet input opens after the first successful COMMIT.
+
+If a read of a class map returns an error, the COMMIT fails: the slot returns to FREE, the previously active slot stays active, EPOCH is unchanged, STATUS.commit_err is set and commit_fail is raised. A COMMIT of a slot that is not FREE, or while a COMMIT is in progress, is refused with SLVERR and STATUS.commit_err.
+
+New flows bind to the active slot. When a segment of a flow bound to the other slot starts and the flow has passed BYTE_LIMIT bytes since it was bound, the flow moves to the active slot: its groups are taken from the active slot's profile for its service class, every group restarts at its start state, the count restarts at zero, and every event and the verdict of that segment carry the rescan flag. A segment runs under one slot from its start to its release.
+
+A RETIRING slot retires when no flow is bound to it and no segment of it is between start and release. Its L1 and L2 lines are invalidated, it becomes FREE and retire is raised. If a context read error leaves a flow count too high (see below), FLOW_ADJ corrects it.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Condition
+     - Outcome
+   * - AXI read error on a table line
+     - The step completes with an error and the group's walk ends for the segment. The group restarts at its start state at the flow's next segment, and the verdict has err. CNT[11], table_read_err
+   * - Next state beyond the group's state bits
+     - Handled like a table read error. CNT[12], table_err
+   * - AXI read error on a match record or list
+     - One event with rule 0xFFFF, and the verdict has err. CNT[11], table_read_err
+   * - AXI read error on a context
+     - The flow restarts on the active slot at its start states, and the verdict has err. ERR_FLOW latches the flow ID because the flow's earlier slot is unknown. CNT[13], ctx_read_err
+   * - AXI write error on a context
+     - The context stays in the cache, with its error flag, until the flow ends. CNT[14], ctx_write_err
+   * - Every way of a context set held by write errors
+     - A segment that needs a context in that set is released unscanned, in order, with err
+   * - AXI read error during the class-map load
+     - The COMMIT fails, as described above
+   * - Segment without flow_start and no valid context
+     - The flow starts as if flow_start were set. CNT[18], invalid_ctx
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Two segments of one flow
+     - The later one waits in the block until the earlier one has finished in every group, then starts with the saved states
+   * - A segment of a flow whose context is being written back
+     - The context is taken from the write-back buffer or after the write completes, never from a stale DRAM copy
+   * - Several lanes reading one table word
+     - All of them are served in the same cycle
+   * - Several lanes reading one table line, different words
+     - Served one word per cycle, the order is free
+   * - Several misses to one table line, from one or several clusters
+     - One DRAM read, every requester gets the line
+   * - COMMIT while segments run
+     - Running segments finish and are released on their own slot; segments that start after the COMMIT completes use the new slot if their flow is new or has passed BYTE_LIMIT
+   * - Two register writes to one address
+     - Applied in the order the AXI4-Lite port accepted them
+   * - INT_STATUS write-one-to-clear in the same cycle as a new event of the same cause
+     - The bit stays set

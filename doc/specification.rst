@@ -1,0 +1,242 @@
+Texoma-DFA specification
+========================
+
+Texoma-DFA scans reassembled TCP segments against DFA rule groups whose transition tables live in DRAM. Lanes of SIMT clusters walk the tables one byte per step, a cache hierarchy keeps the hot rows on chip, and a match unit turns accepting states into ordered match events. The block sits between TCP reassembly and the verdict logic of a security appliance and scans 100 Gb/s of payload at 400 MHz. What you see at its ports is given in the Texoma-DFA interface document.
+
+Sizes
+-----
+
+Every size is a parameter of the package ``txd_pkg``. The build macros in ``txd_config.svh`` change the ones that differ between builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Full size
+     - Layout build
+   * - Clusters x lanes
+     - 4 x 32
+     - 1 x 8
+   * - Warp slots per cluster
+     - 8
+     - 8
+   * - Threads per lane
+     - 32
+     - 32
+   * - L1 per cluster
+     - 64 KiB, 64 banks of 1 KiB, 2-way, 64-byte lines
+     - same
+   * - L1 MSHRs per cluster
+     - 32
+     - 32
+   * - L2
+     - 1 MiB, 8 banks, 16 MSHRs per bank
+     - 128 KiB
+   * - Payload buffer
+     - 512 KiB, 2,048 pages of 256 bytes, 16 banks
+     - same
+   * - Flow context cache
+     - 8,192 contexts of 32 bytes, 4-way
+     - same
+   * - Flows, groups per slot, profiles
+     - 2^20, 16, 64
+     - same
+   * - DRAM master
+     - AXI4, 512-bit data, 40-bit address, 128 reads outstanding
+     - same
+
+Block diagram
+-------------
+
+::
+
+     AXI4-Stream in                                        AXI4-Stream out, events
+          |                                                        ^
+          v                                                        |
+     +----------+  rows   +-------------+  rows   +-----------------+---+
+     | ingress  |-------->| payload buf |-------->| egress (inline)     |
+     | pending  |         +-------------+         +---------------------+
+     | flows    |               | windows                  ^ events, done tokens
+     +----------+               v                          |
+        | start  ^ finish  +-----------------------+   +---------+
+        v        |         | cluster x4            |-->| match   |
+     +----------------+    |  lane queues, warp    |   | unit    |
+     | flow context   |--->|  scheduler, operand   |   +---------+
+     | manager        |    |  collector, transition|        |
+     +----------------+    |  pipeline, L1, MSHRs  |        |
+        | contexts         +-----------------------+        |
+        |                              | lines              | match records
+        |                              v                    v
+        |                  +------------------------------------+
+        |                  | L2, 8 banks                        |
+        |                  +------------------------------------+
+        v                              |
+     +---------------------------------------+     +------------------+
+     | AXI4 DRAM master, 128 read tags       |     | control, AXI4-Lite|
+     +---------------------------------------+     +------------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Unit
+     - Instances
+     - Job
+   * - Ingress (``txd_ingress``, ``txd_payload_buf``)
+     - 1
+     - Segments, page allocation, payload banks and their arbitration, segment descriptors, pending-flow table with the segment lock, start queue, backpressure
+   * - Flow context manager (``txd_fcm``)
+     - 1
+     - Context cache with DRAM write-back, segment start and finish, version binding, thread allocation
+   * - Warp scheduler and lane queues (``txd_warp_sched``, ``txd_lane_queue``)
+     - per cluster
+     - Thread entries, ready queues, warp slots, threshold switching, oldest-first fallback
+   * - Operand collector (``txd_opcoll``)
+     - per cluster
+     - State register files, windows and window fetch, class lookup, write-back
+   * - Transition pipeline (``txd_xpipe``, ``txd_l1``)
+     - per cluster
+     - Address generation, bank arbitration with same-word broadcast, L1 banks
+   * - Miss handling (``txd_mshr``)
+     - per cluster
+     - 32 MSHRs with lane-waiter merging, L2 requests, fills and wake-up
+   * - L2 and DRAM master (``txd_l2``, ``txd_axi_master``)
+     - 1
+     - Eight banks with MSHRs, request and response crossbars, AXI4 master with a shared read-tag pool
+   * - Match unit (``txd_match``)
+     - 1
+     - Accept records, match-list walk, per-flow merge across groups, done tokens
+   * - Egress (``txd_egress_inline``)
+     - 1
+     - Packet release with verdict, match event stream
+   * - Control (``txd_ctrl``)
+     - 1
+     - AXI4-Lite registers, commit sequencer, version manager, interrupts, counters
+
+``txd_core`` holds every unit that the two variants share. ``txd_inline_top`` adds the stream ports around it.
+
+Threads
+-------
+
+A thread is one (flow, group) pair scanning one segment. Its 64-bit state vector holds the 24-bit DFA state, the 16-bit segment offset, the 4-bit group ID, the 2-bit group index within the flow, the version slot and the rescan and error flags. The rest of what a thread needs (context slot, segment descriptor, length, pages, table base) is written into a per-lane thread table when the thread is created.
+
+Threads are bound to a lane for life. Each lane owns 32 thread entries, and each entry is free, ready, active, parked, refilling or ending. A ready entry sits in the lane's ready FIFO. An active entry belongs to a warp slot. A parked entry waits on an MSHR. A refilling entry waits for its next window of bytes. An ending entry has finished and waits until the match unit has released its reserved pool entry, after which the entry is free and its credit returns to the flow context manager.
+
+Every thread entry keeps its own 16-byte window, the next bytes of its segment from its offset, with the count of bytes left and the numbers of its current and next payload pages. A window is fetched only when it is used up, so a thread that leaves a warp keeps its unused bytes. A window fetch returns the link of the next page as well, so the page after next is known one stage ahead of the fetch that enters it.
+
+Warp slots
+----------
+
+A warp slot holds at most one thread per lane. It is formed by popping the head of every lane's ready FIFO, which moves no data because the state vector and window stay in the lane. The slot then issues until it is switched out, either when its active count falls below the threshold in WARP_CTRL or when no lane is left. A lane leaves the warp when its thread loses a bank conflict, misses, finishes or uses up its window. The remaining threads of a switched slot go to the tail of their ready FIFOs at their current offsets, and the slot is formed again. Losers leave on most issues, so the default threshold is high and slots re-form often, which keeps warps close to 32 lanes.
+
+The scheduler issues one slot a cycle, round-robin among the slots that may issue. A slot cannot issue again until its previous step has been written back. Once any slot has waited longer than the oldest-first bound in WARP_CTRL, the scheduler takes the oldest ready slot instead. No ready thread waits more than 4,096 cycles for issue.
+
+The step loop
+-------------
+
+The loop from reading a thread's state to writing its next state back takes exactly six cycles, so a cluster interleaves at least six warp slots to issue every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S0
+     - State register read with bypass, and class lookup of the byte in the lane's class RAM
+   * - S1
+     - Entry address and bank hash
+   * - S2
+     - Bank arbitration with same-word broadcast
+   * - S3
+     - Tag compare and data RAM read
+   * - S4
+     - Response crossbar to the lanes
+   * - S5
+     - Write-back of the next state, offset and flags, accept records and completion
+
+Class lookup does not depend on the state, so each lane reads its class RAM in S0 with a byte chosen from the window in the cycle before. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one 96-bit row per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
+
+The host aligns every transition table to its padded size, so the entry address is ``base | state << (row_shift + 2) | class << 2`` and needs no adder. The L1 bank is a six-bit XOR fold of the line address. The fold is linear and the three fields occupy disjoint bits, so the hash of the base is computed once when the group descriptor is written and the address stage only folds the state and class parts. This leaves the arbitration stage with the 32-input arbiter and the winner select.
+
+Each lane presents one 32-bit word request to the L1. Per bank, one winner is chosen by rotating priority, and every lane whose word address equals the winner's receives the same word. Other lanes on that bank lose: their thread returns to the tail of its ready FIFO with its step not taken, and the lane leaves the warp. A hit writes the next state, the offset plus one and the flags back. A next state with bits at or above the group's state width is a table error, which ends the thread. An accept produces an accept record for the match unit. An offset equal to the segment length ends the thread, and its completion marker follows its accept records to the match unit.
+
+Miss handling
+-------------
+
+A miss parks the thread on an MSHR keyed by line address and version slot and takes the lane out of the warp. A second miss to a pending line joins that MSHR. Each MSHR keeps its waiters per lane, so a fill wakes one waiter in every lane each cycle. The fill completes the parked step: the waiter's word is taken from the fill line, the next state is written back through the same path as a hit, and the thread enters its ready FIFO with the step done. A thread therefore never misses twice on the same step, and eviction cannot livelock it. A miss that finds all 32 MSHRs busy is treated as a loser.
+
+An AXI read error poisons the request. The line is not cached, every waiter completes its step with the error flag, and its thread ends. The group's saved state becomes its start state and the segment's verdict carries the error.
+
+Memory hierarchy
+----------------
+
+An L1 bank is 1 KiB, two-way, with eight sets of 64-byte lines, tags in flops and data in one single-port RAM. A fill write has priority over the reads of its bank, and the reads it displaces lose. The tables are read-only to the block, so no line is ever dirty.
+
+L1 MSHRs send line requests to the L2 bank selected by the line address. An L2 bank looks up its tags once per cycle, returns 512-bit lines to the requester and, on a miss, allocates one of its 16 MSHRs, merging requests for the same line from every cluster, the match unit and the commit sequencer. The AXI master issues single-beat 64-byte reads from a pool of 128 read tags that the L2 banks share with the flow context manager, with a few tags reserved for contexts so that neither side starves. Reads with different IDs may return in any order. Contexts bypass the L2.
+
+Every L1 and L2 tag carries the version slot of the request that filled it, and a line of one slot never hits for the other.
+
+Flows and segments
+------------------
+
+The ingress cuts the input into segments, one per packet, allocates 256-byte pages from a free list and writes each 64-byte beat as one row of the payload buffer. Row *r* of page *p* is in bank (4p + r) mod 16, so the two rows of a window that crosses a row boundary, or a page boundary, are always in different banks and are read in the same cycle. The requesters of the banks are the ingress write port, the egress read port and two window-fetch ports per cluster, with a rotating grant per bank.
+
+The ingress owns the per-flow pending lists in its pending-flow table, which is 4-way set-associative on the flow ID with 4,096 entries. An entry exists while its flow is busy or has pending segments. It holds the head and tail of the flow's list of segment descriptors and the busy flag, which is the segment lock. An arrival appends to the list. If the flow is not busy and its list was empty, the flow enters the start queue, a FIFO with at most one entry per flow. An arrival whose set is full waits and the ingress backpressures. The wait is bounded because entries free as flows finish.
+
+The flow context manager pops the start queue, takes the head segment of that flow, and sets the busy flag. It finds the flow's 32-byte context in its cache or in DRAM and applies the segment's flow_start. It binds the version, sends a segment start record to the match unit and creates one thread per group, on lanes chosen round-robin among lanes with free entries using per-lane credits. When every group has reported its final state, the segment has finished scanning. The manager saves the states, applies flow_end by invalidating the context, and tells the ingress, which clears busy and requeues the flow if its list is not empty. A flow's next segment therefore never starts before its previous one has finished in every group, and flow flags take effect in arrival order. A segment with no groups to scan (length 0, malformed, or a profile with no groups) finishes at once, still in order.
+
+The context cache is 4-way set-associative with LRU replacement and write-back to a DRAM array indexed by flow ID. A context is pinned while its flow is scanning, has a segment whose done token has not yet left the match unit, or has a context transfer in flight. Flows that only have pending segments are not pinned and may be evicted. The manager tracks every write-back until its response, and a fetch of a flow whose write-back is outstanding is served from the write-back buffer or waits. Context misses are handled out of order across flows. Thread completions never wait behind a start that is blocked on a context miss or on lane credits.
+
+Match unit
+----------
+
+The match unit keeps, for each flow with a segment in flight and each group index, an in-order list of records in a shared pool. The segment start record arrives before any of the segment's threads exist. It carries the segment sequence number and group mask and resets the flow's group positions. Accept records carry the segment sequence and the segment offset, and this pair is the merge key. An accept record becomes one event per rule ID of the accepting state, resolved by reading the group's match record, and list, through the L2.
+
+The head of group *g*'s list leaves only when, for every other group *h* of the flow, *h*'s head has a later key (or the same key and *h* > *g*), or *h*'s list is empty and *h* has reported a position past it, or *h* has finished the segment. A head whose rule IDs are still being read blocks its flow. Positions are reported by accept records and by each thread's completion marker, which travels behind the thread's accept records on the same path. After the last event of a segment the match unit puts the segment's done token into the flow's ordered stream, and the egress releases the packet only on that token. Tokens of one flow leave in segment order, so release keeps per-flow arrival order even when a short segment finishes scanning before the previous segment's events have left.
+
+Every resident thread is guaranteed room for one record: each thread entry owns one reserved pool entry, and each cluster holds credits for a shared part of the pool. A record that finds the thread's reserved entry in use and no shared credit takes its step back as a loser. The slowest group of every flow can therefore always report its next position, so the merge cannot deadlock. The match unit returns each pool entry to its owner when the record's last event leaves.
+
+Versions
+--------
+
+Two version slots exist. Loading a rule set writes a free slot's group descriptors and profile table and then COMMIT. The commit sequencer loads that slot's byte-class maps into every lane's class RAM through the L2, then makes the slot active and increments the epoch. New flows bind to the active slot.
+
+At each segment start, a flow bound to the other slot whose byte count since binding has passed BYTE_LIMIT is rebound. Its groups restart at the new slot's start states, the profile may name other groups, and the segment's events and verdict carry the rescan flag. A segment runs under one version from its start to its release.
+
+Each slot counts bound flows, evicted contexts included, and segments between start and release. A slot that is not active retires when both counts reach zero. The L1 tags of that slot are cleared at once and the L2 tags are swept, after which the slot reads as FREE and the retire interrupt is raised.
+
+Flow control
+------------
+
+Every internal interface is valid/ready or credit based, and nothing is dropped under backpressure. A stalled output fills the payload buffer, and then the ingress deasserts TREADY. Events and packets leave on separate streams with their own queues, so a stalled packet output does not stop the event stream, and the reverse.
+
+Reset
+-----
+
+Reset clears all control state. Valid bits that live in RAM are cleared by a sweep after reset, and free lists are initialised by counters. No port accepts a transfer until every sweep has finished. The first COMMIT after reset clears the DRAM context array before it loads the class maps, so that contexts left valid from before the reset are never resumed.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Budget
+     - Figure
+   * - Issue slots
+     - 4 x 32 = 128 lane steps per cycle
+   * - Throughput target
+     - 62.5 useful steps per cycle (100 Gb/s with two groups per flow)
+   * - Payload in and out
+     - 64 bytes per cycle peak each, 31.25 bytes per cycle at 100 Gb/s
+   * - DRAM reads
+     - 128 reads of 64 bytes over 200 cycles, at most 41 bytes per cycle
+   * - Payload residence
+     - 2,048 pages. At a mean segment of 782 bytes (3.55 pages) Little's law allows the slower group at most 14.9 cycles per byte from arrival to release, so the step loop's share must stay near 10
+   * - Window fetch
+     - One window per 16 steps, about 1 to 1.4 per cycle per cluster, within two ports
+   * - Timing
+     - 2.5 ns per stage at the slow corner, where a 32-bit add takes 1.1 ns
