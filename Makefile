@@ -15,7 +15,7 @@ MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2
 BUILD := build
 
-.PHONY: ci lint test elab model tools clean
+.PHONY: ci lint test elab model tools clean cases selftest
 
 ci: lint test elab
 
@@ -26,8 +26,20 @@ lint-%:
 	verilator --lint-only -Wall --top-module $* rtl/lint/verilator.vlt -f $(FLIST_$*)
 	slang -q -Werror --top $* -f $(FLIST_$*)
 
+# Generate the test cases from their descriptions
+CASES := $(patsubst dv/tests/cases/%.json,%,$(wildcard dv/tests/cases/*.json))
+CASE_DEPS := dv/tests/dfa_build.py rtl/pkg/txd_regs_pkg.sv
+cases: $(foreach c,$(CASES),$(BUILD)/cases/$(c)/mem.txt)
+$(BUILD)/cases/%/mem.txt: dv/tests/cases/%.json $(CASE_DEPS)
+	$(PYTHON) dv/tests/dfa_build.py $< $(BUILD)/cases/$*
+
+# Check the table builder against Python's re
+selftest:
+	$(PYTHON) dv/tests/dfa_build.py --selftest
+
 # Run unit and top-level tests
-test:
+test: selftest
+	$(MAKE) --no-print-directory -j $(J) cases
 	$(PYTHON) dv/run_tests.py -j $(J) --timeout $(TEST_TIMEOUT) \
 	  --sim '$(SIM_CMD)' $(if $(ONLY),--only $(ONLY))
 
@@ -57,4 +69,4 @@ tools:
 	$(TOOL_VERSIONS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/model
+	rm -rf $(BUILD)/test $(BUILD)/model $(BUILD)/cases
