@@ -1,0 +1,16 @@
++define+TXD_NUM_CLUSTERS=2
++define+TXD_CTX_ENTRIES=1024
++define+TXD_NUM_PAGES=256
++incdir+rtl/pkg
+rtl/pkg/txd_pkg.sv
+rtl/match/txd_match_pkg.sv
+rtl/lib/txd_fifo.sv
+rtl/lib/txd_pipe_reg.sv
+rtl/lib/txd_rr_arb.sv
+rtl/lib/txd_ram_1rw.sv
+rtl/lib/txd_ram_1r1w.sv
+rtl/match/txd_match_pool.sv
+rtl/match/txd_match_walk.sv
+rtl/match/txd_match_merge.sv
+rtl/match/txd_match.sv
+dv/unit/match/tb_match.sv
