@@ -1,0 +1,15 @@
++define+TXD_NUM_CLUSTERS=1
++incdir+rtl/pkg
+rtl/pkg/txd_pkg.sv
+rtl/pkg/txd_cluster_pkg.sv
+rtl/lib/txd_ram_1rw.sv
+rtl/lib/txd_rr_arb.sv
+rtl/cluster/txd_xpipe_addr.sv
+rtl/cluster/txd_bank_arb.sv
+rtl/cluster/txd_l1_bank.sv
+rtl/cluster/txd_l1.sv
+rtl/cluster/txd_mshr_lane.sv
+rtl/cluster/txd_mshr.sv
+rtl/cluster/txd_xpipe.sv
+dv/unit/xpipe/xpipe_l2_model.sv
+dv/unit/xpipe/tb_xpipe.sv

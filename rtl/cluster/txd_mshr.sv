@@ -1,0 +1,342 @@
+// L1 miss status holding registers
+
+module txd_mshr
+  import txd_pkg::*;
+  import txd_cluster_pkg::*;
+#(
+    localparam int SET_W = $clog2(L1_SETS),
+    localparam int WAY_W = $clog2(L1_WAYS)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    output logic                        o_free,
+    output logic       [ L1_MSHR_W-1:0] o_free_id,
+    input  logic                        i_alloc_valid,
+    input  line_addr_t                  i_alloc_line,
+    input  logic                        i_alloc_slot,
+    input  bank_hash_t                  i_alloc_bank,
+    input  logic       [     WAY_W-1:0] i_alloc_way,
+    input  logic       [ NUM_LANES-1:0] i_park,
+    input  entry_t                      i_park_entry   [NUM_LANES],
+    input  logic       [ L1_MSHR_W-1:0] i_park_id      [NUM_LANES],
+    input  logic       [WORD_SEL_W-1:0] i_park_word    [NUM_LANES],
+    output logic                        o_l2_req_valid,
+    input  logic                        i_l2_req_ready,
+    output l2_req_t                     o_l2_req,
+    input  logic                        i_l2_resp_valid,
+    output logic                        o_l2_resp_ready,
+    input  l2_resp_t                    i_l2_resp,
+    output logic                        o_fill_valid,
+    output bank_hash_t                  o_fill_bank,
+    output logic       [     SET_W-1:0] o_fill_set,
+    output logic       [     WAY_W-1:0] o_fill_way,
+    output logic                        o_fill_err,
+    output line_t                       o_fill_data,
+    output logic       [ NUM_LANES-1:0] o_wake_valid,
+    input  logic       [ NUM_LANES-1:0] i_wake_ready,
+    output wake_t                       o_wake         [NUM_LANES]
+);
+
+  typedef enum logic [1:0] {
+    MSHR_FREE    = 2'd0,
+    MSHR_PENDING = 2'd1,
+    MSHR_WAKING  = 2'd2
+  } mshr_state_e;
+
+  // MSHR table
+  mshr_state_e                 state_r        [L1_MSHRS];
+  line_addr_t                  line_r         [L1_MSHRS];
+  logic                        slot_r         [L1_MSHRS];
+  bank_hash_t                  bank_r         [L1_MSHRS];
+  logic        [    WAY_W-1:0] way_r          [L1_MSHRS];
+  logic        [ L1_MSHRS-1:0] req_pending_r;
+
+  // Line request register
+  logic                        req_valid_r;
+  l2_req_t                     req_r;
+  logic                        req_load;
+  logic        [ L1_MSHRS-1:0] req_grant;
+  logic        [L1_MSHR_W-1:0] req_idx;
+  logic                        req_any;
+
+  // Fill register and wake line buffer
+  logic                        open_r;
+  logic                        fill_valid_r;
+  logic        [L1_MSHR_W-1:0] fill_id_r;
+  logic                        fill_err_r;
+  line_t                       fill_data_r;
+  bank_hash_t                  fill_bank_r;
+  logic        [    SET_W-1:0] fill_set_r;
+  logic        [    WAY_W-1:0] fill_way_r;
+  logic        [L1_MSHR_W-1:0] resp_id;
+  logic                        resp_take;
+  logic                        fill_go;
+  logic                        wake_active_r;
+  logic        [L1_MSHR_W-1:0] wake_id_r;
+  logic                        wake_err_r;
+  line_t                       wake_data_r;
+
+  // Per-lane waiter lists
+  logic        [NUM_LANES-1:0] wake_load;
+  logic        [NUM_LANES-1:0] lane_remaining;
+  logic                        remaining;
+
+  // Find the lowest free MSHR
+  always_comb begin
+    o_free = 1'b0;
+    o_free_id = '0;
+    for (int m = L1_MSHRS - 1; m >= 0; m--) begin
+      if (state_r[m] == MSHR_FREE) begin
+        o_free = 1'b1;
+        o_free_id = L1_MSHR_W'(m);
+      end
+    end
+  end
+
+  // Pick the next line request
+  txd_rr_arb #(
+      .N(L1_MSHRS)
+  ) u_req_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (req_pending_r),
+      .i_advance  (req_load),
+      .o_grant    (req_grant),
+      .o_grant_idx(req_idx),
+      .o_valid    (req_any)
+  );
+
+  assign req_load = req_any && (!req_valid_r || i_l2_req_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else if (!req_valid_r || i_l2_req_ready) begin
+      req_valid_r <= req_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_load) begin
+      req_r <= '{line: line_r[req_idx], slot: slot_r[req_idx], tag: req_tag_t'(req_idx)};
+    end
+  end
+
+  assign o_l2_req_valid = req_valid_r;
+  assign o_l2_req = req_r;
+
+  // Take a fill when the fill register is empty or moving on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else begin
+      open_r <= 1'b1;
+    end
+  end
+
+  assign fill_go = fill_valid_r && !wake_active_r;
+
+  // Gate ready with the reset so that no fill is taken in the first reset cycle
+  assign o_l2_resp_ready = i_rst_n && open_r && (!fill_valid_r || !wake_active_r);
+  assign resp_take = i_l2_resp_valid && o_l2_resp_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid_r <= 1'b0;
+    end else if (resp_take) begin
+      fill_valid_r <= 1'b1;
+    end else if (fill_go) begin
+      fill_valid_r <= 1'b0;
+    end
+  end
+
+  // Look up the L1 way of the fill as it arrives
+  // This keeps the MSHR table read off the tag compare stage, where the fill bank
+  // gates every bank's hit and miss.
+  assign resp_id = L1_MSHR_W'(i_l2_resp.tag);
+
+  always_ff @(posedge i_clk) begin
+    if (resp_take) begin
+      fill_id_r   <= resp_id;
+      fill_err_r  <= i_l2_resp.err;
+      fill_data_r <= i_l2_resp.data;
+      fill_bank_r <= bank_r[resp_id];
+      fill_set_r  <= line_r[resp_id][SET_W-1:0];
+      fill_way_r  <= way_r[resp_id];
+    end
+  end
+
+  // Write the line into its L1 way
+  // The fill goes only when the wake engine is idle. Its bank is closed to reads for
+  // that cycle, so the last join to this MSHR is registered before waking starts.
+  assign o_fill_valid = fill_go;
+  assign o_fill_bank  = fill_bank_r;
+  assign o_fill_set   = fill_set_r;
+  assign o_fill_way   = fill_way_r;
+  assign o_fill_err   = fill_err_r;
+  assign o_fill_data  = fill_data_r;
+
+  // Wake one waiter per lane and cycle
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    txd_mshr_lane u_lane (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_park       (i_park[l]),
+        .i_park_entry (i_park_entry[l]),
+        .i_park_id    (i_park_id[l]),
+        .i_park_word  (i_park_word[l]),
+        .i_wake_active(wake_active_r),
+        .i_wake_id    (wake_id_r),
+        .i_wake_err   (wake_err_r),
+        .i_wake_data  (wake_data_r),
+        .o_load       (wake_load[l]),
+        .o_remaining  (lane_remaining[l]),
+        .o_wake_valid (o_wake_valid[l]),
+        .i_wake_ready (i_wake_ready[l]),
+        .o_wake       (o_wake[l])
+    );
+  end
+
+  assign remaining = lane_remaining != '0;
+
+  // Run the wake engine
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_active_r <= 1'b0;
+    end else if (fill_go) begin
+      wake_active_r <= 1'b1;
+    end else if (wake_active_r && !remaining) begin
+      wake_active_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_go) begin
+      wake_id_r   <= fill_id_r;
+      wake_err_r  <= fill_err_r;
+      wake_data_r <= fill_data_r;
+    end
+  end
+
+  // Update MSHR states
+  // An MSHR frees in the cycle its last waiter moves to a wake register. The record
+  // there already holds its word, so the MSHR can be reused at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int m = 0; m < L1_MSHRS; m++) begin
+        state_r[m] <= MSHR_FREE;
+      end
+      req_pending_r <= '0;
+    end else begin
+      req_pending_r <= (req_pending_r & ~(req_load ? req_grant : '0))
+                     | (i_alloc_valid ? L1_MSHRS'(1) << o_free_id : '0);
+      if (i_alloc_valid) begin
+        state_r[o_free_id] <= MSHR_PENDING;
+      end
+      if (fill_go) begin
+        state_r[fill_id_r] <= MSHR_WAKING;
+      end
+      if (wake_active_r && !remaining) begin
+        state_r[wake_id_r] <= MSHR_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      line_r[o_free_id] <= i_alloc_line;
+      slot_r[o_free_id] <= i_alloc_slot;
+      bank_r[o_free_id] <= i_alloc_bank;
+      way_r[o_free_id]  <= i_alloc_way;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Count waiters per MSHR
+  int waiters[L1_MSHRS];
+  logic wake_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int m = 0; m < L1_MSHRS; m++) begin
+        waiters[m] <= 0;
+      end
+      wake_first_r <= 1'b0;
+    end else begin
+      for (int m = 0; m < L1_MSHRS; m++) begin
+        int count;
+        count = waiters[m];
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (i_park[l] && i_park_id[l] == L1_MSHR_W'(m)) count++;
+          if (wake_load[l] && wake_id_r == L1_MSHR_W'(m)) count--;
+        end
+        waiters[m] <= count;
+      end
+      wake_first_r <= fill_go;
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_free)
+  else $error("txd_mshr: allocation with no free MSHR");
+
+  a_wake_starts_with_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wake_first_r |-> wake_active_r && waiters[wake_id_r] > 0)
+  else $error("txd_mshr: MSHR %0d filled with no waiter", wake_id_r);
+
+  a_free_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wake_active_r && !remaining |-> waiters[wake_id_r] == int'($countones(
+      wake_load
+  )))
+  else $error("txd_mshr: MSHR %0d freed with waiters left", wake_id_r);
+
+  a_resp_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resp_take |-> (int'(i_l2_resp.tag) < L1_MSHRS)
+                 && state_r[L1_MSHR_W'(i_l2_resp.tag)] == MSHR_PENDING
+                 && !req_pending_r[L1_MSHR_W'(i_l2_resp.tag)])
+  else $error("txd_mshr: fill for an MSHR that has no request out");
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2_req_valid && !i_l2_req_ready |=> o_l2_req_valid && $stable(
+      o_l2_req
+  ))
+  else $error("txd_mshr: line request changed while stalled");
+
+  a_resp_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_l2_resp_ready)
+  else $error("txd_mshr: fill accepted in reset");
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_check
+    a_park_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_park[l] |-> state_r[i_park_id[l]] == MSHR_PENDING)
+    else $error("txd_mshr: lane %0d parked on MSHR %0d that is not pending", l, i_park_id[l]);
+  end
+
+  for (genvar i = 0; i < L1_MSHRS; i++) begin : g_unique
+    for (genvar j = i + 1; j < L1_MSHRS; j++) begin : g_pair
+      a_one_pending_per_line :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(state_r[i] == MSHR_PENDING && state_r[j] == MSHR_PENDING
+            && line_r[i] == line_r[j] && slot_r[i] == slot_r[j]))
+      else $error("txd_mshr: MSHRs %0d and %0d pending on one line", i, j);
+    end
+  end
+
+  for (genvar m = 0; m < L1_MSHRS; m++) begin : g_count_check
+    a_count_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[m] == MSHR_FREE |-> waiters[m] == 0)
+    else $error("txd_mshr: free MSHR %0d has waiters", m);
+
+    a_count_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) waiters[m] <= NUM_LANES * LANE_THREADS)
+    else $error("txd_mshr: MSHR %0d waiter count out of range", m);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,283 @@
+// Transition pipeline
+
+module txd_xpipe
+  import txd_pkg::*;
+  import txd_cluster_pkg::*;
+#(
+    parameter int CLUSTER_ID = 0
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic     [NUM_LANES-1:0] i_issue_valid,
+    input  issue_t                   i_issue         [NUM_LANES],
+    output logic     [NUM_LANES-1:0] o_result_valid,
+    output result_t                  o_result        [NUM_LANES],
+    output logic     [NUM_LANES-1:0] o_wake_valid,
+    input  logic     [NUM_LANES-1:0] i_wake_ready,
+    output wake_t                    o_wake          [NUM_LANES],
+    output logic                     o_l2_req_valid,
+    input  logic                     i_l2_req_ready,
+    output l2_req_t                  o_l2_req,
+    input  logic                     i_l2_resp_valid,
+    output logic                     o_l2_resp_ready,
+    input  l2_resp_t                 i_l2_resp,
+    input  logic                     i_l1_clear,
+    input  logic                     i_l1_clear_slot,
+    output logic     [          7:0] o_stat_losers,
+    output logic     [          7:0] o_stat_misses,
+    output logic                     o_stat_mshr_full
+);
+
+  localparam int SET_W = $clog2(L1_SETS);
+  localparam int WAY_W = $clog2(L1_WAYS);
+  localparam int STAT_W = 8;
+
+  // Address stage outputs
+  logic          [ NUM_LANES-1:0] s2_valid;
+  entry_t                         s2_entry       [NUM_LANES];
+  line_addr_t                     s2_line        [NUM_LANES];
+  logic          [WORD_SEL_W-1:0] s2_word        [NUM_LANES];
+  logic                           s2_slot        [NUM_LANES];
+  bank_hash_t                     s2_bank        [NUM_LANES];
+
+  // Arbitration stage outputs
+  logic          [  L1_BANKS-1:0] s3_bank_valid;
+  line_addr_t                     s3_bank_line   [ L1_BANKS];
+  logic          [WORD_SEL_W-1:0] s3_bank_word   [ L1_BANKS];
+  logic                           s3_bank_slot   [ L1_BANKS];
+  logic          [ NUM_LANES-1:0] s3_valid;
+  logic          [ NUM_LANES-1:0] s3_served;
+  entry_t                         s3_entry       [NUM_LANES];
+  bank_hash_t                     s3_bank        [NUM_LANES];
+
+  // Response stage
+  logic          [ NUM_LANES-1:0] s4_valid_r;
+  logic          [ NUM_LANES-1:0] s4_served_r;
+  entry_t                         s4_entry_r     [NUM_LANES];
+  bank_hash_t                     s4_bank_r      [NUM_LANES];
+  step_outcome_e                  s4_bank_outcome[ L1_BANKS];
+  logic          [ L1_MSHR_W-1:0] s4_bank_mshr   [ L1_BANKS];
+  logic          [WORD_SEL_W-1:0] s4_bank_sel    [ L1_BANKS];
+  word_t                          s4_bank_word   [ L1_BANKS];
+  step_outcome_e                  s4_outcome     [NUM_LANES];
+  logic          [ NUM_LANES-1:0] s4_park;
+  logic          [ NUM_LANES-1:0] s4_lost;
+  logic          [ L1_MSHR_W-1:0] s4_park_id     [NUM_LANES];
+  logic          [WORD_SEL_W-1:0] s4_park_word   [NUM_LANES];
+
+  logic          [ NUM_LANES-1:0] result_valid_r;
+  result_t                        result_r       [NUM_LANES];
+  logic          [    STAT_W-1:0] losers_r;
+  logic          [    STAT_W-1:0] misses_r;
+
+  // MSHR and fill wiring
+  logic                           mshr_free;
+  logic          [ L1_MSHR_W-1:0] mshr_free_id;
+  logic                           alloc_valid;
+  line_addr_t                     alloc_line;
+  logic                           alloc_slot;
+  bank_hash_t                     alloc_bank;
+  logic          [     WAY_W-1:0] alloc_way;
+  logic                           fill_valid;
+  bank_hash_t                     fill_bank;
+  logic          [     SET_W-1:0] fill_set;
+  logic          [     WAY_W-1:0] fill_way;
+  logic                           fill_err;
+  line_t                          fill_data;
+  logic                           mshr_full;
+
+  // Address generation
+  txd_xpipe_addr u_addr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_issue_valid(i_issue_valid),
+      .i_issue      (i_issue),
+      .o_valid      (s2_valid),
+      .o_entry      (s2_entry),
+      .o_line       (s2_line),
+      .o_word       (s2_word),
+      .o_slot       (s2_slot),
+      .o_bank       (s2_bank)
+  );
+
+  // Bank arbitration
+  txd_bank_arb u_bank_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (s2_valid),
+      .i_entry      (s2_entry),
+      .i_line       (s2_line),
+      .i_word       (s2_word),
+      .i_slot       (s2_slot),
+      .i_bank       (s2_bank),
+      .o_bank_valid (s3_bank_valid),
+      .o_bank_line  (s3_bank_line),
+      .o_bank_word  (s3_bank_word),
+      .o_bank_slot  (s3_bank_slot),
+      .o_lane_valid (s3_valid),
+      .o_lane_served(s3_served),
+      .o_lane_entry (s3_entry),
+      .o_lane_bank  (s3_bank)
+  );
+
+  // Tag compare and data read
+  txd_l1 u_l1 (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_bank_valid  (s3_bank_valid),
+      .i_bank_line   (s3_bank_line),
+      .i_bank_word   (s3_bank_word),
+      .i_bank_slot   (s3_bank_slot),
+      .i_mshr_free   (mshr_free),
+      .i_mshr_free_id(mshr_free_id),
+      .o_alloc_valid (alloc_valid),
+      .o_alloc_line  (alloc_line),
+      .o_alloc_slot  (alloc_slot),
+      .o_alloc_bank  (alloc_bank),
+      .o_alloc_way   (alloc_way),
+      .i_fill_valid  (fill_valid),
+      .i_fill_bank   (fill_bank),
+      .i_fill_set    (fill_set),
+      .i_fill_way    (fill_way),
+      .i_fill_err    (fill_err),
+      .i_fill_data   (fill_data),
+      .i_clear       (i_l1_clear),
+      .i_clear_slot  (i_l1_clear_slot),
+      .o_outcome     (s4_bank_outcome),
+      .o_mshr_id     (s4_bank_mshr),
+      .o_word_sel    (s4_bank_sel),
+      .o_word        (s4_bank_word),
+      .o_mshr_full   (mshr_full)
+  );
+
+  // Carry lane records into the response stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r  <= '0;
+      s4_served_r <= '0;
+    end else begin
+      s4_valid_r  <= s3_valid;
+      s4_served_r <= s3_served;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_entry_r <= s3_entry;
+    s4_bank_r  <= s3_bank;
+  end
+
+  // Route bank responses to lanes
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      s4_outcome[l] = s4_served_r[l] ? s4_bank_outcome[s4_bank_r[l]] : STEP_LOST;
+      s4_park[l] = s4_valid_r[l] && (s4_outcome[l] == STEP_PARKED);
+      s4_lost[l] = s4_valid_r[l] && (s4_outcome[l] == STEP_LOST);
+      s4_park_id[l] = s4_bank_mshr[s4_bank_r[l]];
+      s4_park_word[l] = s4_bank_sel[s4_bank_r[l]];
+    end
+  end
+
+  // Register results and counts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r <= '0;
+      losers_r <= '0;
+      misses_r <= '0;
+    end else begin
+      result_valid_r <= s4_valid_r;
+      losers_r <= STAT_W'($countones(s4_lost));
+      misses_r <= STAT_W'($countones(s4_park));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      result_r[l] <= '{
+          entry: s4_entry_r[l],
+          outcome: s4_outcome[l],
+          word: s4_bank_word[s4_bank_r[l]]
+      };
+    end
+  end
+
+  assign o_result_valid = result_valid_r;
+  assign o_result = result_r;
+  assign o_stat_losers = losers_r;
+  assign o_stat_misses = misses_r;
+  assign o_stat_mshr_full = mshr_full;
+
+  // Miss handling
+  txd_mshr u_mshr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_free         (mshr_free),
+      .o_free_id      (mshr_free_id),
+      .i_alloc_valid  (alloc_valid),
+      .i_alloc_line   (alloc_line),
+      .i_alloc_slot   (alloc_slot),
+      .i_alloc_bank   (alloc_bank),
+      .i_alloc_way    (alloc_way),
+      .i_park         (s4_park),
+      .i_park_entry   (s4_entry_r),
+      .i_park_id      (s4_park_id),
+      .i_park_word    (s4_park_word),
+      .o_l2_req_valid (o_l2_req_valid),
+      .i_l2_req_ready (i_l2_req_ready),
+      .o_l2_req       (o_l2_req),
+      .i_l2_resp_valid(i_l2_resp_valid),
+      .o_l2_resp_ready(o_l2_resp_ready),
+      .i_l2_resp      (i_l2_resp),
+      .o_fill_valid   (fill_valid),
+      .o_fill_bank    (fill_bank),
+      .o_fill_set     (fill_set),
+      .o_fill_way     (fill_way),
+      .o_fill_err     (fill_err),
+      .o_fill_data    (fill_data),
+      .o_wake_valid   (o_wake_valid),
+      .i_wake_ready   (i_wake_ready),
+      .o_wake         (o_wake)
+  );
+
+`ifndef SYNTHESIS
+  // Every issued lane gets its result after the fixed latency
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_check
+    entry_t issue_entry;
+    entry_t result_entry;
+
+    assign issue_entry  = i_issue[l].entry;
+    assign result_entry = o_result[l].entry;
+
+    a_result_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_issue_valid[l] |-> ##XPIPE_LATENCY o_result_valid[l]
+                          && result_entry == $past(
+        issue_entry, XPIPE_LATENCY
+    ))
+    else
+      $error("txd_xpipe: cluster %0d lane %0d result missing or for another entry", CLUSTER_ID, l);
+
+    a_no_spurious_result :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result_valid[l] |-> $past(
+        i_issue_valid[l], XPIPE_LATENCY
+    ))
+    else $error("txd_xpipe: lane %0d result without an issue", l);
+
+    a_served_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_served_r[l] |-> s4_valid_r[l])
+    else $error("txd_xpipe: lane %0d served without a request", l);
+  end
+
+  a_l2_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_l2_req_valid && !i_l2_req_ready |=> o_l2_req_valid && $stable(
+      o_l2_req
+  ))
+  else $error("txd_xpipe: line request changed while stalled");
+
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_l2_req_valid && o_result_valid == '0
+                                                 && o_wake_valid == '0)
+  else $error("txd_xpipe: output valid during reset");
+`endif
+
+endmodule
