@@ -54,13 +54,14 @@ module txd_egress_inline
 );
 
   localparam int EVENT_DEPTH = 4;
-  localparam int TOKEN_DEPTH = 16;
+  localparam int TOKEN_DEPTH = NUM_SEGS;
   localparam int LOOKUP_DEPTH = 4;
   localparam int JOB_DEPTH = 2;
   localparam int OUT_DEPTH = 8;
   localparam int FREE_DEPTH = 4;
   localparam int ROWS_W = OFFSET_W - LINE_OFFSET_W + 1;
   localparam int OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam int EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
 
   typedef struct packed {
     seg_id_t     seg_id;
@@ -113,6 +114,8 @@ module txd_egress_inline
   logic                           token_in_ready;
   logic                           event_valid;
   event_t                         event_out;
+  logic       [EVENT_LEVEL_W-1:0] event_level;
+  logic                           events_drained;
 
   // Descriptor lookup
   logic                           token_valid;
@@ -159,8 +162,10 @@ module txd_egress_inline
   logic                           page_free_in_ready;
   logic                           seg_free_in_ready;
 
-  // Events and tokens take separate queues
-  assign o_in_ready = ready_r && (i_in.done ? token_in_ready : event_in_ready);
+  // Events and tokens take separate queues. A token waits until every
+  // event ahead of it has left, so its packet never overtakes them.
+  assign events_drained = (event_level == '0);
+  assign o_in_ready = ready_r && (i_in.done ? (token_in_ready && events_drained) : event_in_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -203,26 +208,29 @@ module txd_egress_inline
       .o_out_valid(event_valid),
       .i_out_ready(i_ev_axis_tready),
       .o_out_data (event_out),
-      .o_level    ()
+      .o_level    (event_level)
   );
 
   assign o_ev_axis_tvalid = event_valid;
   assign o_ev_axis_tdata  = event_out;
   assign o_ev_axis_tlast  = 1'b1;
 
-  txd_fifo #(
+  // Hold a token for every descriptor, so a stalled packet output never
+  // backs up into the event stream.
+  txd_ingress_queue #(
       .WIDTH($bits(token_t)),
-      .DEPTH(TOKEN_DEPTH)
-  ) u_token_fifo (
+      .DEPTH(TOKEN_DEPTH),
+      .INIT_FILL(1'b0)
+  ) u_token_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (i_in_valid && ready_r && i_in.done),
+      .i_in_valid (i_in_valid && ready_r && i_in.done && events_drained),
       .o_in_ready (token_in_ready),
       .i_in_data  (token_in),
       .o_out_valid(token_valid),
       .i_out_ready(o_desc_rd_valid && i_desc_rd_ready),
       .o_out_data (token_head),
-      .o_level    ()
+      .o_init_done()
   );
 
   // Read the descriptor of each token, several in flight
@@ -499,6 +507,14 @@ module txd_egress_inline
       i_desc_rd_resp_valid && o_desc_rd_resp_ready |->
       (i_desc_rd_resp.seg_id == lookup_head.seg_id) && (i_desc_rd_resp.flow_id == lookup_head.flow_id))
   else $error("txd_egress_inline: descriptor does not match its token");
+  a_token_after_events :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_in_valid && o_in_ready && i_in.done |-> !event_valid)
+  else $error("txd_egress_inline: token taken with events still queued");
+  a_token_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_in_valid && ready_r && i_in.done && events_drained |-> token_in_ready)
+  else $error("txd_egress_inline: more done tokens than descriptors");
   a_resp_has_token :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_rd_resp_valid |-> lookup_valid)
   else $error("txd_egress_inline: descriptor response without a token");

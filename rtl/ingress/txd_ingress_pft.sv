@@ -13,7 +13,10 @@ module txd_ingress_pft
     // Segment finish from the context manager
     input  logic        i_finish_valid,
     output logic        o_finish_ready,
+    // The finish names its flow, whose entry holds all the table needs
+    // verilator lint_off UNUSEDSIGNAL
     input  seg_finish_t i_finish,
+    // verilator lint_on UNUSEDSIGNAL
     // Descriptor reads for starts and start output
     input  logic        i_start_enable,
     output logic        o_desc_re,
@@ -26,11 +29,17 @@ module txd_ingress_pft
   localparam int SETS = PFT_ENTRIES / PFT_WAYS;
   localparam int SET_W = $clog2(SETS);
   localparam int WAY_W = (PFT_WAYS > 1) ? $clog2(PFT_WAYS) : 1;
+  localparam int BANKS = 4;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int BANK_SETS = SETS / BANKS;
+  localparam int BANK_ADDR_W = SET_W - BANK_W;
   localparam int WIN_DEPTH = 4;
   localparam int WIN_PTR_W = $clog2(WIN_DEPTH) + 1;
 
   typedef logic [SET_W-1:0] set_idx_t;
   typedef logic [WAY_W-1:0] way_t;
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
 
   typedef struct packed {
     flow_id_t tag;
@@ -54,15 +63,19 @@ module txd_ingress_pft
     seg_id_t seg;
   } arrival_t;
 
-  typedef enum logic [1:0] {
-    OP_ARRIVAL = 2'd0,
-    OP_FINISH  = 2'd1,
-    OP_POP     = 2'd2
+  typedef enum logic {
+    OP_ARRIVAL = 1'b0,
+    OP_POP     = 1'b1
   } op_kind_e;
 
   localparam int ARB_ARRIVAL = 0;
-  localparam int ARB_FINISH = 1;
-  localparam int ARB_POP = 2;
+  localparam int ARB_POP = 1;
+
+  // Two table paths: arrivals and pops on one, finishes on the other. The
+  // finish path also takes a pop beside an arrival when no finish waits.
+  localparam int PATHS = 2;
+  localparam int PATH_MAIN = 0;
+  localparam int PATH_FINISH = 1;
 
   // Set index: XOR fold of the flow ID
   function automatic set_idx_t flow_set(input flow_id_t flow);
@@ -85,7 +98,7 @@ module txd_ingress_pft
   set_idx_t                   stall_set_r;
   logic                       kill_r;
 
-  // Operation stage
+  // Main path stage
   logic                       op_valid_r;
   op_kind_e                   op_kind_r;
   set_idx_t                   op_set_r;
@@ -94,37 +107,64 @@ module txd_ingress_pft
   seg_id_t                    op_seg_r;
   logic                       op_bypass_r;
 
+  // Finish path stage
+  logic                       fin_valid_r;
+  logic                       fin_pop_r;
+  set_idx_t                   fin_set_r;
+  way_t                       fin_way_r;
+  flow_id_t                   fin_flow_r;
+  seg_id_t                    pop_head_r;
+
   // Forwarding of the previous cycle's writes
-  logic                       set_fwd_valid_r;
-  set_idx_t                   set_fwd_idx_r;
-  pft_set_t                   set_fwd_data_r;
+  logic       [    PATHS-1:0] set_fwd_valid_r;
+  set_idx_t                   set_fwd_idx_r    [    PATHS];
+  pft_set_t                   set_fwd_data_r   [    PATHS];
   logic                       next_fwd_valid_r;
   seg_id_t                    next_fwd_addr_r;
   seg_id_t                    next_fwd_data_r;
 
   // Selection
   logic                       win_issue_avail;
-  logic       [          2:0] arb_req;
-  logic       [          2:0] arb_grant;
+  logic       [          1:0] arb_req;
+  logic       [          1:0] arb_grant;
   logic                       arb_valid;
+  set_idx_t                   main_set;
+  set_idx_t                   finish_set;
+  set_idx_t                   fin_set;
+  bank_t                      main_bank;
+  bank_t                      fin_bank;
+  logic                       same_bank;
+  logic                       pair_conflict;
+  logic                       finish_first_r;
+  logic                       main_go;
+  logic                       side_pop;
+  logic                       fin_go;
+  logic                       arrival_bypass;
+  logic                       sel_main_pop;
   logic                       sel_arrival;
   logic                       sel_finish;
   logic                       sel_pop;
   arrival_t                   win_head;
   sq_entry_t                  sq_head;
   logic                       sq_valid;
-  set_idx_t                   sel_set;
 
   // Table RAM ports
-  pft_set_t                   set_rdata;
-  logic                       set_we;
-  pft_set_t                   set_wdata;
+  logic       [    BANKS-1:0] bank_re;
+  bank_addr_t                 bank_raddr       [    BANKS];
+  logic       [    BANKS-1:0] bank_we;
+  bank_addr_t                 bank_waddr       [    BANKS];
+  pft_set_t                   bank_wdata       [    BANKS];
+  pft_set_t                   bank_rdata       [    BANKS];
+  set_idx_t                   path_set         [    PATHS];
+  logic       [    PATHS-1:0] path_we;
+  pft_set_t                   path_wdata       [    PATHS];
+  pft_set_t                   path_cur         [    PATHS];
   seg_id_t                    next_rdata;
   logic                       next_we;
   seg_id_t                    next_waddr;
   seg_id_t                    next_wdata;
 
-  // Operation results
+  // Main path results
   pft_set_t                   cur_set;
   seg_id_t                    cur_next;
   logic       [ PFT_WAYS-1:0] cur_valid;
@@ -140,9 +180,23 @@ module txd_ingress_pft
   pft_entry_t                 entry;
   pft_entry_t                 entry_new;
   logic                       valid_set;
-  logic                       valid_clear;
-  logic                       sq_push;
+  logic                       main_sq_push;
   logic                       start_push;
+  sq_entry_t                  main_sq_data;
+
+  // Finish path results
+  pft_set_t                   fin_cur_set;
+  logic       [ PFT_WAYS-1:0] fin_valid;
+  logic       [ PFT_WAYS-1:0] fin_hit_vec;
+  way_t                       fin_way;
+  pft_entry_t                 fin_entry;
+  pft_entry_t                 fin_entry_new;
+  logic                       fin_clear;
+  logic                       fin_sq_push;
+  logic                       fin_start_push;
+
+  // Start queue
+  logic                       sq_push;
   sq_entry_t                  sq_push_data;
   logic                       sq_in_ready;
   logic                       sq_init_done;
@@ -160,21 +214,20 @@ module txd_ingress_pft
     end
   end
 
-  // Pick one operation a cycle
+  // Pick an arrival or a pop for the main path
   always_comb begin
     arb_req = '0;
     arb_req[ARB_ARRIVAL] = win_issue_avail;
-    arb_req[ARB_FINISH] = i_finish_valid;
     arb_req[ARB_POP] = sq_valid && i_start_enable;
   end
 
   txd_rr_arb #(
-      .N(3)
+      .N(2)
   ) u_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (arb_req),
-      .i_advance  (1'b1),
+      .i_advance  (main_go),
       .o_grant    (arb_grant),
       // verilator lint_off PINCONNECTEMPTY
       .o_grant_idx(),
@@ -182,22 +235,47 @@ module txd_ingress_pft
       .o_valid    (arb_valid)
   );
 
-  assign sel_arrival = arb_grant[ARB_ARRIVAL];
-  assign sel_finish = arb_grant[ARB_FINISH];
-  assign sel_pop = arb_grant[ARB_POP];
-  assign o_finish_ready = sel_finish;
-  assign o_desc_re = sel_pop || (sel_arrival && i_start_enable);
-  assign o_desc_seg = sel_pop ? sq_head.head : win_head.seg;
-  assign o_start_pending = op_valid_r && ((op_kind_r == OP_POP) || op_bypass_r);
-  assign o_start_push = start_push;
+  assign main_set = arb_grant[ARB_POP] ? sq_head.set_idx : flow_set(win_head.flow);
+  assign finish_set = flow_set(i_finish.flow_id);
+  assign main_bank = main_set[BANK_W-1:0];
 
-  always_comb begin
-    sel_set = sq_head.set_idx;
-    if (sel_arrival) sel_set = flow_set(win_head.flow);
-    if (sel_finish) sel_set = flow_set(i_finish.flow_id);
+  // A finish goes beside the main operation unless they share a bank, or
+  // both could push the start queue (an arrival while starts are held).
+  // Such a pair takes turns, so neither side waits more than one cycle.
+  assign same_bank = (main_bank == finish_set[BANK_W-1:0]);
+  assign pair_conflict = arb_valid && i_finish_valid &&
+      (same_bank || (arb_grant[ARB_ARRIVAL] && !i_start_enable));
+  assign main_go = arb_valid && !(pair_conflict && finish_first_r);
+  assign sel_finish = i_finish_valid && !(pair_conflict && !finish_first_r);
+  assign sel_arrival = main_go && arb_grant[ARB_ARRIVAL];
+  assign sel_main_pop = main_go && arb_grant[ARB_POP];
+
+  // Pop beside an arrival on the idle finish path. The arrival then skips
+  // the start bypass, so the two never share the descriptor read.
+  assign side_pop = !i_finish_valid && sel_arrival && sq_valid && i_start_enable &&
+      (sq_head.set_idx[BANK_W-1:0] != main_bank);
+  assign arrival_bypass = sel_arrival && i_start_enable && !side_pop;
+  assign sel_pop = sel_main_pop || side_pop;
+  assign fin_go = sel_finish || side_pop;
+  assign fin_set = side_pop ? sq_head.set_idx : finish_set;
+  assign fin_bank = fin_set[BANK_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      finish_first_r <= 1'b0;
+    end else if (pair_conflict) begin
+      finish_first_r <= !finish_first_r;
+    end
   end
 
-  // Register the selected operation
+  assign o_finish_ready = sel_finish;
+  assign o_desc_re = sel_pop || arrival_bypass;
+  assign o_desc_seg = sel_pop ? sq_head.head : win_head.seg;
+  assign o_start_pending = (op_valid_r && ((op_kind_r == OP_POP) || op_bypass_r)) ||
+      (fin_valid_r && fin_pop_r);
+  assign o_start_push = start_push || fin_start_push;
+
+  // Register the selected operations
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       op_valid_r <= 1'b0;
@@ -207,16 +285,18 @@ module txd_ingress_pft
       op_flow_r <= '0;
       op_seg_r <= '0;
       op_bypass_r <= 1'b0;
+      fin_valid_r <= 1'b0;
+      fin_pop_r <= 1'b0;
+      fin_set_r <= '0;
+      fin_way_r <= '0;
+      fin_flow_r <= '0;
+      pop_head_r <= '0;
     end else begin
-      op_bypass_r <= sel_arrival && i_start_enable;
-      op_valid_r <= arb_valid;
-      op_set_r <= sel_set;
+      op_bypass_r <= arrival_bypass;
+      op_valid_r <= main_go;
+      op_set_r <= main_set;
       op_way_r <= sq_head.way;
-      if (sel_finish) begin
-        op_kind_r <= OP_FINISH;
-        op_flow_r <= i_finish.flow_id;
-        op_seg_r  <= i_finish.seg_id;
-      end else if (sel_pop) begin
+      if (sel_main_pop) begin
         op_kind_r <= OP_POP;
         op_seg_r  <= sq_head.head;
       end else begin
@@ -224,22 +304,60 @@ module txd_ingress_pft
         op_flow_r <= win_head.flow;
         op_seg_r  <= win_head.seg;
       end
+      fin_valid_r <= fin_go;
+      fin_pop_r   <= side_pop;
+      fin_set_r   <= fin_set;
+      fin_way_r   <= sq_head.way;
+      fin_flow_r  <= i_finish.flow_id;
+      pop_head_r  <= sq_head.head;
     end
   end
 
-  // Set tags and list pointers
-  txd_ram_1r1w #(
-      .WIDTH($bits(pft_set_t)),
-      .DEPTH(SETS)
-  ) u_set_ram (
-      .i_clk  (i_clk),
-      .i_we   (set_we),
-      .i_waddr(op_set_r),
-      .i_wdata(set_wdata),
-      .i_re   (arb_valid),
-      .i_raddr(sel_set),
-      .o_rdata(set_rdata)
-  );
+  // Route each path to the bank of its set
+  assign path_set[PATH_MAIN]   = op_set_r;
+  assign path_set[PATH_FINISH] = fin_set_r;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_re[b] = 1'b0;
+      bank_raddr[b] = fin_set[SET_W-1:BANK_W];
+      if (fin_go && (fin_bank == bank_t'(b))) begin
+        bank_re[b] = 1'b1;
+      end
+      if (main_go && (main_bank == bank_t'(b))) begin
+        bank_re[b] = 1'b1;
+        bank_raddr[b] = main_set[SET_W-1:BANK_W];
+      end
+
+      bank_we[b] = 1'b0;
+      bank_waddr[b] = fin_set_r[SET_W-1:BANK_W];
+      bank_wdata[b] = path_wdata[PATH_FINISH];
+      if (path_we[PATH_FINISH] && (fin_set_r[BANK_W-1:0] == bank_t'(b))) begin
+        bank_we[b] = 1'b1;
+      end
+      if (path_we[PATH_MAIN] && (op_set_r[BANK_W-1:0] == bank_t'(b))) begin
+        bank_we[b] = 1'b1;
+        bank_waddr[b] = op_set_r[SET_W-1:BANK_W];
+        bank_wdata[b] = path_wdata[PATH_MAIN];
+      end
+    end
+  end
+
+  // Set tags and list pointers, banked by the low set bits
+  for (genvar b = 0; b < BANKS; b++) begin : g_set_bank
+    txd_ram_1r1w #(
+        .WIDTH($bits(pft_set_t)),
+        .DEPTH(BANK_SETS)
+    ) u_set_ram (
+        .i_clk  (i_clk),
+        .i_we   (bank_we[b]),
+        .i_waddr(bank_waddr[b]),
+        .i_wdata(bank_wdata[b]),
+        .i_re   (bank_re[b]),
+        .i_raddr(bank_raddr[b]),
+        .o_rdata(bank_rdata[b])
+    );
+  end
 
   // Pending-list links through the descriptors
   txd_ram_1r1w #(
@@ -255,11 +373,24 @@ module txd_ingress_pft
       .o_rdata(next_rdata)
   );
 
-  // Take last cycle's writes over the RAM words
-  assign cur_set = (set_fwd_valid_r && (set_fwd_idx_r == op_set_r)) ? set_fwd_data_r : set_rdata;
-  assign cur_next = (next_fwd_valid_r && (next_fwd_addr_r == op_seg_r)) ?
+  // Take last cycle's writes of either path over the RAM words
+  always_comb begin
+    for (int p = 0; p < PATHS; p++) begin
+      path_cur[p] = bank_rdata[path_set[p][BANK_W-1:0]];
+      for (int q = 0; q < PATHS; q++) begin
+        if (set_fwd_valid_r[q] && (set_fwd_idx_r[q] == path_set[p])) begin
+          path_cur[p] = set_fwd_data_r[q];
+        end
+      end
+    end
+  end
+
+  assign cur_set = path_cur[PATH_MAIN];
+  assign fin_cur_set = path_cur[PATH_FINISH];
+  assign cur_next = (next_fwd_valid_r && (next_fwd_addr_r == pop_head_r)) ?
       next_fwd_data_r : next_rdata;
   assign cur_valid = valid_r[op_set_r];
+  assign fin_valid = valid_r[fin_set_r];
 
   // Tag match and free way
   always_comb begin
@@ -285,16 +416,15 @@ module txd_ingress_pft
   assign arrival_ok = op_live && (op_kind_r == OP_ARRIVAL) && (hit || free_found);
   assign arrival_fail = op_live && (op_kind_r == OP_ARRIVAL) && !hit && !free_found;
 
-  // Update the entry
+  // Update the entry of an arrival or a pop
   always_comb begin
     way = (op_kind_r == OP_POP) ? op_way_r : (hit ? hit_way : free_way);
     entry = cur_set[way];
     entry_new = entry;
     valid_set = 1'b0;
-    valid_clear = 1'b0;
-    sq_push = 1'b0;
+    main_sq_push = 1'b0;
     start_push = 1'b0;
-    sq_push_data = '{set_idx: op_set_r, way: way, head: entry.head};
+    main_sq_data = '{set_idx: op_set_r, way: way, head: op_seg_r};
     next_we = 1'b0;
     next_waddr = entry.tail;
     next_wdata = op_seg_r;
@@ -324,8 +454,7 @@ module txd_ingress_pft
               queued: 1'b1
           };
           valid_set = 1'b1;
-          sq_push = 1'b1;
-          sq_push_data.head = op_seg_r;
+          main_sq_push = 1'b1;
         end else if (entry.pending) begin
           entry_new.tail = op_seg_r;
           next_we = 1'b1;
@@ -338,17 +467,8 @@ module txd_ingress_pft
         if (!arrival_ok) begin
           valid_set = 1'b0;
           start_push = 1'b0;
-          sq_push = 1'b0;
+          main_sq_push = 1'b0;
           next_we = 1'b0;
-        end
-      end
-      OP_FINISH: begin
-        entry_new.busy = 1'b0;
-        if (entry.pending) begin
-          entry_new.queued = 1'b1;
-          sq_push = 1'b1;
-        end else begin
-          valid_clear = 1'b1;
         end
       end
       OP_POP: begin
@@ -368,17 +488,59 @@ module txd_ingress_pft
     if (!op_live) begin
       valid_set = 1'b0;
       start_push = 1'b0;
-      valid_clear = 1'b0;
-      sq_push = 1'b0;
+      main_sq_push = 1'b0;
       next_we = 1'b0;
     end
   end
 
   always_comb begin
-    set_wdata = cur_set;
-    set_wdata[way] = entry_new;
+    path_wdata[PATH_MAIN] = cur_set;
+    path_wdata[PATH_MAIN][way] = entry_new;
   end
-  assign set_we = op_live && !arrival_fail;
+  assign path_we[PATH_MAIN] = op_live && !arrival_fail;
+
+  // Finish path: a finish clears busy and queues or frees the entry, a pop
+  // starts the head segment as on the main path
+  always_comb begin
+    fin_hit_vec = '0;
+    fin_way = fin_way_r;
+    for (int w = 0; w < PFT_WAYS; w++) begin
+      fin_hit_vec[w] = fin_valid[w] && (fin_cur_set[w].tag == fin_flow_r);
+      if (fin_hit_vec[w] && !fin_pop_r) fin_way = way_t'(w);
+    end
+    fin_entry = fin_cur_set[fin_way];
+    fin_entry_new = fin_entry;
+    fin_sq_push = 1'b0;
+    fin_clear = 1'b0;
+    fin_start_push = 1'b0;
+    if (fin_pop_r) begin
+      fin_start_push = fin_valid_r;
+      fin_entry_new.busy = 1'b1;
+      fin_entry_new.queued = 1'b0;
+      if (fin_entry.head == fin_entry.tail) begin
+        fin_entry_new.pending = 1'b0;
+      end else begin
+        fin_entry_new.head = cur_next;
+      end
+    end else begin
+      fin_entry_new.busy = 1'b0;
+      fin_entry_new.queued = fin_entry.pending;
+      fin_sq_push = fin_valid_r && fin_entry.pending;
+      fin_clear = fin_valid_r && !fin_entry.pending;
+    end
+  end
+
+  always_comb begin
+    path_wdata[PATH_FINISH] = fin_cur_set;
+    path_wdata[PATH_FINISH][fin_way] = fin_entry_new;
+  end
+  assign path_we[PATH_FINISH] = fin_valid_r;
+
+  // The two paths never push the start queue in the same cycle
+  assign sq_push = main_sq_push || fin_sq_push;
+  assign sq_push_data = fin_sq_push ?
+      '{set_idx: fin_set_r, way: fin_way, head: fin_entry.head}
+      : main_sq_data;
 
   // Valid bits, forwarding and replay control
   always_ff @(posedge i_clk) begin
@@ -386,21 +548,25 @@ module txd_ingress_pft
       for (int s = 0; s < SETS; s++) begin
         valid_r[s] <= '0;
       end
-      set_fwd_valid_r <= 1'b0;
-      set_fwd_idx_r <= '0;
-      set_fwd_data_r <= '0;
+      set_fwd_valid_r <= '0;
+      for (int p = 0; p < PATHS; p++) begin
+        set_fwd_idx_r[p]  <= '0;
+        set_fwd_data_r[p] <= '0;
+      end
       next_fwd_valid_r <= 1'b0;
-      next_fwd_addr_r <= '0;
-      next_fwd_data_r <= '0;
+      next_fwd_addr_r  <= '0;
+      next_fwd_data_r  <= '0;
     end else begin
       if (valid_set) valid_r[op_set_r][way] <= 1'b1;
-      if (valid_clear) valid_r[op_set_r][way] <= 1'b0;
-      set_fwd_valid_r <= set_we;
-      set_fwd_idx_r <= op_set_r;
-      set_fwd_data_r <= set_wdata;
+      if (fin_clear) valid_r[fin_set_r][fin_way] <= 1'b0;
+      set_fwd_valid_r <= path_we;
+      for (int p = 0; p < PATHS; p++) begin
+        set_fwd_idx_r[p]  <= path_set[p];
+        set_fwd_data_r[p] <= path_wdata[p];
+      end
       next_fwd_valid_r <= next_we;
-      next_fwd_addr_r <= next_waddr;
-      next_fwd_data_r <= next_wdata;
+      next_fwd_addr_r  <= next_waddr;
+      next_fwd_data_r  <= next_wdata;
     end
   end
 
@@ -430,7 +596,7 @@ module txd_ingress_pft
         if (sel_arrival) begin
           win_iptr_r <= win_iptr_r + 1'b1;
         end
-        if (valid_clear && (op_set_r == stall_set_r)) begin
+        if (fin_clear && (fin_set_r == stall_set_r)) begin
           stall_r <= 1'b0;
         end
       end
@@ -457,7 +623,7 @@ module txd_ingress_pft
 `ifndef SYNTHESIS
   a_finish_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      op_live && (op_kind_r == OP_FINISH) |-> hit && entry.busy)
+      fin_valid_r && !fin_pop_r |-> (fin_hit_vec != '0) && fin_entry.busy)
   else $error("txd_ingress_pft: finish for a flow that is not busy");
   a_pop_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -465,12 +631,29 @@ module txd_ingress_pft
       cur_valid[op_way_r] && entry.queued && !entry.busy && entry.pending &&
       (entry.head == op_seg_r))
   else $error("txd_ingress_pft: start queue entry does not match its flow");
+  a_side_pop_consistent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fin_valid_r && fin_pop_r |->
+      fin_valid[fin_way_r] && fin_entry.queued && !fin_entry.busy && fin_entry.pending &&
+      (fin_entry.head == pop_head_r))
+  else $error("txd_ingress_pft: start queue entry does not match its flow");
+  a_one_start_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_push && fin_start_push))
+  else $error("txd_ingress_pft: both paths started a segment");
   a_one_way_per_flow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) op_live |-> $onehot0(hit_vec))
   else $error("txd_ingress_pft: flow found in two ways");
+  a_one_way_per_finish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fin_valid_r && !fin_pop_r |-> $onehot0(
+      fin_hit_vec
+  ))
+  else $error("txd_ingress_pft: finished flow found in two ways");
   a_sq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sq_push |-> sq_in_ready)
   else $error("txd_ingress_pft: start queue overflow");
+  a_sq_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(main_sq_push && fin_sq_push))
+  else $error("txd_ingress_pft: both paths pushed the start queue");
   a_win_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((win_iptr_r - win_rptr_r) <= (win_wptr_r - win_rptr_r)) &&
@@ -485,9 +668,33 @@ module txd_ingress_pft
   else $error("txd_ingress_pft: two operations picked in one cycle");
   a_entry_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      set_we && (valid_set || (cur_valid[way] && !valid_clear)) |->
+      path_we[PATH_MAIN] && (valid_set || cur_valid[way]) |->
       entry_new.busy || entry_new.pending)
   else $error("txd_ingress_pft: live entry with no segment");
+  a_finish_entry_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fin_valid_r && !fin_pop_r && !fin_clear |-> fin_entry_new.pending && fin_entry_new.queued)
+  else $error("txd_ingress_pft: finished flow kept without a segment");
+  a_pair_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      main_go && fin_go |-> (main_bank != fin_bank))
+  else $error("txd_ingress_pft: two reads of one set bank");
+  a_stage_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_valid_r && fin_valid_r |-> (op_set_r[BANK_W-1:0] != fin_set_r[BANK_W-1:0]))
+  else $error("txd_ingress_pft: two writes to one set bank");
+  a_forward_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (set_fwd_valid_r == '1) |-> (set_fwd_idx_r[PATH_MAIN] != set_fwd_idx_r[PATH_FINISH]))
+  else $error("txd_ingress_pft: both paths wrote one set");
+  a_finish_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_finish_valid && !o_finish_ready |=> !i_finish_valid || o_finish_ready)
+  else $error("txd_ingress_pft: finish waited two cycles for the main path");
+  a_main_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arb_valid && !main_go |=> !arb_valid || main_go)
+  else $error("txd_ingress_pft: main path waited two cycles for finishes");
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// RAM-backed queue for free lists and the start queue
+// RAM-backed queue for free lists, starts and done tokens
 
 module txd_ingress_queue #(
     parameter int WIDTH = 16,

@@ -108,7 +108,14 @@ module txd_ingress_seg
   // Page of this row
   assign row_page = new_page ? i_page : cur_page_r;
   assign first_page = (beat_idx == '0) ? i_page : first_page_r;
-  assign second_page = (beat_idx == BEAT_IDX_W'(ROWS_PER_PAGE)) ? i_page : second_page_r;
+
+  // A segment that fits one page names its first page again as its second,
+  // so a window running past its end never reads another segment's page.
+  always_comb begin
+    second_page = second_page_r;
+    if (beat_idx == '0) second_page = i_page;
+    if (new_page && (beat_idx == BEAT_IDX_W'(ROWS_PER_PAGE))) second_page = i_page;
+  end
 
   // Row write
   assign o_pb_wr_valid = i_beat_valid && row_written && page_ok && last_ok;
@@ -131,8 +138,9 @@ module txd_ingress_seg
   // Descriptor and arrival at the last beat
   assign o_seg_pop = fire && i_beat_last;
   assign o_desc_we = fire && i_beat_last;
-  assign o_arrival_valid = i_beat_valid && i_beat_last && i_seg_valid && page_ok &&
-      (!row_written || i_pb_wr_ready);
+  // The arrival is a push with the last beat, because the row write can be
+  // held for a cycle after the table has room.
+  assign o_arrival_valid = fire && i_beat_last;
   always_comb begin
     o_desc = '0;
     o_desc.seg_id = i_seg_id;
@@ -199,6 +207,9 @@ module txd_ingress_seg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_arrival_valid && !i_arrival_ready |=> o_arrival_valid)
   else $error("txd_ingress_seg: arrival withdrawn");
+  a_arrival_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arrival_valid |-> i_arrival_ready)
+  else $error("txd_ingress_seg: arrival pushed without room");
   a_page_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_page_pop |-> i_page_valid)
   else $error("txd_ingress_seg: page taken from an empty free list");
@@ -209,6 +220,10 @@ module txd_ingress_seg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_pb_wr_valid && i_pb_wr_ready) == (fire && row_written))
   else $error("txd_ingress_seg: row write and beat out of step");
+  a_second_page_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_desc_we && (bytes_total <= BYTES_W'(PAGE_BYTES)) |-> (o_desc.second_page == o_desc.first_page))
+  else $error("txd_ingress_seg: single-page segment with a stray second page");
   a_len_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bytes_total <= BYTES_W'(MAX_ROWS * ROW_BYTES))

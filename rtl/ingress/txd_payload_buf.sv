@@ -35,6 +35,8 @@ module txd_payload_buf
   localparam int WIN_IDX_W = (NUM_WIN > 1) ? $clog2(NUM_WIN) : 1;
   localparam int BYTE_SEL_W = $clog2(ROW_BYTES);
   localparam int CROSS_START = ROW_BYTES - WINDOW_BYTES;
+  localparam int STREAM_HOLD_AFTER = 4;
+  localparam int WAIT_W = $clog2(STREAM_HOLD_AFTER + 1);
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
@@ -71,6 +73,8 @@ module txd_payload_buf
   logic       [  NUM_WIN-1:0] win_grant;
   logic       [  NUM_WIN-1:0] win_higher  [ NUM_WIN];
   logic       [WIN_IDX_W-1:0] top_r;
+  logic       [   WAIT_W-1:0] top_wait_r;
+  logic                       stream_hold;
 
   // Bank commands
   logic       [ PB_BANKS-1:0] bank_en;
@@ -92,7 +96,7 @@ module txd_payload_buf
   page_t                      win_link    [ NUM_WIN];
   page_t                      rd_link;
 
-  assign o_pb_wr_ready = ready_r;
+  assign o_pb_wr_ready = ready_r && !stream_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,16 +107,16 @@ module txd_payload_buf
   end
 
   // Stream ports come first: the ingress write, then the egress read. A
-  // stream moves to another bank every row, so a window still gets its bank
-  // within a few cycles, and the streams keep 64 bytes a cycle each.
+  // stream moves to another bank every row, so a window usually gets its
+  // bank within a few cycles, and the streams keep 64 bytes a cycle each.
   assign wr_bank = pb_bank(i_pb_wr.page, i_pb_wr.row);
   assign rd_bank = pb_bank(i_rd_req.page, i_rd_req.row);
-  assign o_rd_req_ready = ready_r && !(i_pb_wr_valid && (wr_bank == rd_bank));
+  assign o_rd_req_ready = ready_r && !stream_hold && !(i_pb_wr_valid && (wr_bank == rd_bank));
   assign rd_grant = i_rd_req_valid && o_rd_req_ready;
 
   always_comb begin
     stream_mask = '0;
-    if (i_pb_wr_valid && ready_r) stream_mask[wr_bank] = 1'b1;
+    if (i_pb_wr_valid && o_pb_wr_ready) stream_mask[wr_bank] = 1'b1;
     if (rd_grant) stream_mask[rd_bank] = 1'b1;
   end
 
@@ -183,13 +187,28 @@ module txd_payload_buf
     end
   end
 
+  // Hold both stream ports for a cycle once the top window has waited
+  // STREAM_HOLD_AFTER cycles. Short packets keep the streams on the row-0
+  // banks, which could otherwise shut a window out for as long as they last.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      top_wait_r <= '0;
+    end else if (win_valid[top_r] && !win_grant[top_r]) begin
+      top_wait_r <= stream_hold ? top_wait_r : top_wait_r + 1'b1;
+    end else begin
+      top_wait_r <= '0;
+    end
+  end
+
+  assign stream_hold = (top_wait_r == WAIT_W'(STREAM_HOLD_AFTER));
+
   // Bank commands from the grants
   always_comb begin
     for (int b = 0; b < PB_BANKS; b++) begin
       bank_en[b]   = 1'b0;
       bank_we[b]   = 1'b0;
       bank_addr[b] = '0;
-      if (i_pb_wr_valid && ready_r && (wr_bank == bank_t'(b))) begin
+      if (i_pb_wr_valid && o_pb_wr_ready && (wr_bank == bank_t'(b))) begin
         bank_en[b]   = 1'b1;
         bank_we[b]   = 1'b1;
         bank_addr[b] = bank_addr[b] | i_pb_wr.page[PAGE_W-1:2];
@@ -221,7 +240,7 @@ module txd_payload_buf
     for (int b = 0; b < PB_BANKS; b++) begin
       bank_addr_r[b] <= bank_addr[b];
     end
-    if (i_pb_wr_valid && ready_r) begin
+    if (i_pb_wr_valid && o_pb_wr_ready) begin
       wr_data_r <= i_pb_wr.data;
     end
   end
@@ -347,7 +366,7 @@ module txd_payload_buf
     for (int b = 0; b < PB_BANKS; b++) begin
       int users;
       users = 0;
-      if (i_pb_wr_valid && ready_r && (wr_bank == bank_t'(b))) users++;
+      if (i_pb_wr_valid && o_pb_wr_ready && (wr_bank == bank_t'(b))) users++;
       if (rd_grant && (rd_bank == bank_t'(b))) users++;
       for (int q = 0; q < NUM_WIN; q++) begin
         if (win_grant[q] && win_mask[q][b]) users++;
@@ -360,8 +379,13 @@ module txd_payload_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_multi == '0)
   else $error("txd_payload_buf: two accesses granted on one bank");
   a_wr_always_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pb_wr_valid |-> o_pb_wr_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pb_wr_valid && !stream_hold |-> o_pb_wr_ready)
   else $error("txd_payload_buf: row write refused");
+  a_hold_serves_top :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stream_hold && ready_r |-> win_grant[top_r])
+  else $error("txd_payload_buf: stream hold did not serve the top window");
   a_rd_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_req_valid && !o_rd_req_ready |=> i_rd_req_valid && $stable(
@@ -369,20 +393,8 @@ module txd_payload_buf
   ))
   else $error("txd_payload_buf: egress read changed while stalled");
 
-  // Bound the wait of the top window port
-  logic [3:0] top_wait_r;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      top_wait_r <= '0;
-    end else if (win_valid[top_r] && !win_grant[top_r]) begin
-      top_wait_r <= top_wait_r + 1'b1;
-    end else begin
-      top_wait_r <= '0;
-    end
-  end
-
   a_top_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) top_wait_r < 4'd8)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) top_wait_r <= WAIT_W'(STREAM_HOLD_AFTER))
   else $error("txd_payload_buf: top window port starved");
 
   for (genvar q = 0; q < NUM_WIN; q++) begin : g_win_assert
