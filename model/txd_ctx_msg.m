@@ -206,7 +206,7 @@ invariant "DRAM or the write-back buffer or the cache holds the truth"
   (cache_state = C_VALID & cache_value = truth) |
   (cache_state != C_VALID & wb_busy & wb_value = truth) |
   (cache_state != C_VALID & !wb_busy & dram = truth) |
-  (cache_state = C_FETCHING);
+  (cache_state = C_FETCHING & !wb_busy & dram = truth);
 
 liveness "a segment can always start"
   scanning;

@@ -120,7 +120,8 @@ ruleset c: cluster_t; l: lane_t; ln: line_t do
   rule "miss joins a pending MSHR"
     threads[c][l].state = T_IDLE & threads[c][l].steps > 0 &
     !l1[c][ln][threads[c][l].slot].valid &
-    l1[c][ln][threads[c][l].slot].mshr_busy
+    l1[c][ln][threads[c][l].slot].mshr_busy &
+    !l1[c][ln][threads[c][l].slot].mshr_filled
   ==>
   var s: slot_t;
   begin

@@ -20,7 +20,8 @@ module txd_l2
     input  logic                        i_sweep,
     input  logic                        i_sweep_slot,
     output logic                        o_sweep_done,
-    output logic                        o_init_done
+    output logic                        o_init_done,
+    output logic         [L2_BANKS-1:0] o_stat_miss
 );
 
   localparam int PORT_W = $clog2(L2_PORTS);
@@ -147,7 +148,8 @@ module txd_l2
         .o_mem_rd_resp_ready(o_mem_rd_resp_ready[b]),
         .i_mem_rd_resp      (i_mem_rd_resp[b]),
         .i_sweep            (i_sweep),
-        .i_sweep_slot       (i_sweep_slot)
+        .i_sweep_slot       (i_sweep_slot),
+        .o_stat_miss        (o_stat_miss[b])
     );
   end
 

@@ -24,7 +24,8 @@ module txd_l2_bank
     output logic                      o_mem_rd_resp_ready,
     input  mem_rd_resp_t              i_mem_rd_resp,
     input  logic                      i_sweep,
-    input  logic                      i_sweep_slot
+    input  logic                      i_sweep_slot,
+    output logic                      o_stat_miss
 );
 
   localparam int SETS = L2_SETS;
@@ -137,6 +138,7 @@ module txd_l2_bank
   logic [MSHR_COUNT_W-1:0] mshr_free_count;
   logic mshr_alloc;
   logic mshr_merge;
+  logic stat_miss_r;
 
   // Waiters
   logic [WAITERS-1:0] waiter_free_r;
@@ -358,6 +360,17 @@ module txd_l2_bank
       .o_out_data (o_mem_rd),
       .o_level    (mem_q_level)
   );
+
+  // Count each miss that sends a DRAM read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_miss_r <= 1'b0;
+    end else begin
+      stat_miss_r <= mshr_alloc;
+    end
+  end
+
+  assign o_stat_miss = stat_miss_r;
 
   // MSHR and waiter state
   assign waiter_release = fill_answer_go;

@@ -43,9 +43,9 @@ module txd_match
   logic [NUM_CLUSTERS-1:0] accept_ready;
   accept_t accept[NUM_CLUSTERS];
   logic start_in_ready;
-  logic start_valid;
+  logic start_valid_r;
   logic start_ready;
-  seg_start_t start;
+  seg_start_t start_r;
 
   // Merge and walkers
   logic [WALKER_W:0] walkers_free;
@@ -100,18 +100,23 @@ module txd_match
 
   assign o_accept_ready = i_rst_n ? accept_in_ready : '0;
 
-  txd_pipe_reg #(
-      .WIDTH($bits(seg_start_t))
-  ) u_start_reg (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_in_valid (i_seg_start_valid && i_rst_n),
-      .o_in_ready (start_in_ready),
-      .i_in_data  (i_seg_start),
-      .o_out_valid(start_valid),
-      .i_out_ready(start_ready),
-      .o_out_data (start)
-  );
+  // Hold one start record at a time. A second one waiting unseen behind it
+  // could let its own accept records overtake it in another bank.
+  assign start_in_ready = !start_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_valid_r <= 1'b0;
+    end else if (i_seg_start_valid && start_in_ready) begin
+      start_valid_r <= 1'b1;
+    end else if (start_ready) begin
+      start_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_seg_start_valid && start_in_ready) start_r <= i_seg_start;
+  end
 
   assign o_seg_start_ready = start_in_ready && i_rst_n;
 
@@ -122,9 +127,9 @@ module txd_match
   txd_match_merge u_merge (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_start_valid  (start_valid),
+      .i_start_valid  (start_valid_r),
       .o_start_ready  (start_ready),
-      .i_start        (start),
+      .i_start        (start_r),
       .i_accept_valid (accept_valid),
       .o_accept_ready (accept_ready),
       .i_accept       (accept),
@@ -266,9 +271,6 @@ module txd_match
   a_done_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_push |-> done_in_ready)
   else $error("txd_match: completion queue overflow");
-  a_done_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_push |-> u_merge.s1_r.item.last)
-  else $error("txd_match: completion for a record that is not last");
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done_valid && !i_done_ready |=> o_done_valid && $stable(

@@ -8,8 +8,14 @@ package txd_match_pkg;
   // descriptor, rounded up to a power of two for the RAM
   localparam int POOL_ENTRIES = 2 ** $clog2(MATCH_POOL + NUM_SEGS);
   localparam int POOL_W = $clog2(POOL_ENTRIES);
-  localparam int WALKERS = 16;
+  localparam int WALKERS = 32;
   localparam int WALKER_W = $clog2(WALKERS);
+
+  // Flow state banks on the low context bits, each with its own pipeline
+  localparam int FLOW_BANKS = 2;
+  localparam int BANK_W = $clog2(FLOW_BANKS);
+  localparam int BANK_ROWS = CTX_ENTRIES / FLOW_BANKS;
+  localparam int BANK_ROW_W = $clog2(BANK_ROWS);
 
   // Merge keys use a 17-bit offset so that a marker sorts after every byte
   localparam int KEY_OFF_W = OFFSET_W + 1;
@@ -19,6 +25,8 @@ package txd_match_pkg;
   typedef logic [WALKER_W-1:0] walker_idx_t;
   typedef logic [KEY_OFF_W-1:0] key_off_t;
   typedef logic [15:0] count_t;
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [BANK_ROW_W-1:0] bank_row_t;
 
   // Pool item: an accept record, a completion marker or an empty-segment token
   typedef struct packed {
@@ -62,7 +70,7 @@ package txd_match_pkg;
 
   // Merge state of one flow
   typedef struct packed {
-    logic                            refill_busy;
+    logic                            retry_queued;
     gmask_t                          seen;
     logic                            err;
     seq_t                            seq;
@@ -75,11 +83,26 @@ package txd_match_pkg;
 
   // Operations on the flow state
   typedef enum logic [1:0] {
-    OP_START  = 2'd0,
-    OP_ENTER  = 2'd1,
-    OP_REFILL = 2'd2,
-    OP_RETRY  = 2'd3
+    OP_START = 2'd0,
+    OP_ENTER = 2'd1,
+    OP_RETRY = 2'd2
   } op_kind_e;
+
+  // Operation on one flow
+  typedef struct packed {
+    op_kind_e  kind;
+    ctx_idx_t  ctx_idx;
+    item_t     item;
+    pool_idx_t idx;
+  } op_t;
+
+  // Item that has left its list, waiting for its pool read
+  typedef struct packed {
+    pool_idx_t idx;
+    logic      walk;
+    logic      token;
+    logic      token_err;
+  } pop_t;
 
   // Work handed to a walker when an item leaves its list
   typedef struct packed {
@@ -89,13 +112,33 @@ package txd_match_pkg;
     logic  token_err;
   } walk_start_t;
 
-  // Follow-up after a pop: the next head of the popped list, if any
-  typedef struct packed {
-    ctx_idx_t ctx_idx;
-    gidx_t    gidx;
-    logic     refill;
-    link_t    link;
-  } follow_t;
+  // Bank and row of a context. The bank folds every bit of the index, so
+  // that contexts of one cache way still spread over the banks.
+  function automatic bank_t fold_bank(input bank_row_t row, input bank_t low);
+    bank_t bank;
+    bank = low;
+    for (int i = 0; i < BANK_ROW_W; i += BANK_W) begin
+      for (int b = 0; b < BANK_W; b++) begin
+        if (i + b < BANK_ROW_W) bank[b] ^= row[i+b];
+      end
+    end
+    return bank;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic bank_row_t ctx_row(input ctx_idx_t ctx);
+    return ctx[CTX_IDX_W-1:BANK_W];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic bank_t ctx_bank(input ctx_idx_t ctx);
+    return fold_bank(ctx_row(ctx), ctx[BANK_W-1:0]);
+  endfunction
+
+  // Context of a bank row, the inverse of the two above
+  function automatic ctx_idx_t bank_ctx(input bank_t bank, input bank_row_t row);
+    return {row, fold_bank(row, bank)};
+  endfunction
 
   // Saturating event count
   function automatic count_t count_add(input count_t a, input count_t b);

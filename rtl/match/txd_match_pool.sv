@@ -4,26 +4,26 @@ module txd_match_pool
   import txd_pkg::*;
   import txd_match_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    output logic                 o_alloc_valid,
-    output pool_idx_t            o_alloc_idx,
-    input  logic                 i_alloc,
-    input  logic                 i_free,
-    input  pool_idx_t            i_free_idx,
-    input  logic                 i_item_we,
-    input  pool_idx_t            i_item_waddr,
-    input  item_t                i_item_wdata,
-    input  logic                 i_item_re,
-    input  pool_idx_t            i_item_raddr,
-    output item_t                o_item_rdata,
-    input  logic                 i_link_we,
-    input  pool_idx_t            i_link_waddr,
-    input  link_t                i_link_wdata,
-    input  logic                 i_link_re,
-    input  pool_idx_t            i_link_raddr,
-    output link_t                o_link_rdata,
-    output logic      [POOL_W:0] o_used
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    output logic                       o_alloc_valid,
+    output pool_idx_t                  o_alloc_idx,
+    input  logic                       i_alloc,
+    input  logic                       i_free,
+    input  pool_idx_t                  i_free_idx,
+    input  logic                       i_item_we,
+    input  pool_idx_t                  i_item_waddr,
+    input  item_t                      i_item_wdata,
+    input  logic                       i_item_re,
+    input  pool_idx_t                  i_item_raddr,
+    output item_t                      o_item_rdata,
+    input  logic                       i_link_we,
+    input  pool_idx_t                  i_link_waddr,
+    input  link_t                      i_link_wdata,
+    input  logic      [FLOW_BANKS-1:0] i_link_re,
+    input  pool_idx_t                  i_link_raddr [FLOW_BANKS],
+    output link_t                      o_link_rdata [FLOW_BANKS],
+    output logic      [      POOL_W:0] o_used
 );
 
   localparam int BUF_DEPTH = 4;
@@ -119,18 +119,22 @@ module txd_match_pool
       .o_rdata(o_item_rdata)
   );
 
-  txd_ram_1r1w #(
-      .WIDTH($bits(link_t)),
-      .DEPTH(POOL_ENTRIES)
-  ) u_link_ram (
-      .i_clk  (i_clk),
-      .i_we   (i_link_we),
-      .i_waddr(i_link_waddr),
-      .i_wdata(i_link_wdata),
-      .i_re   (i_link_re),
-      .i_raddr(i_link_raddr),
-      .o_rdata(o_link_rdata)
-  );
+  // Keep one copy of the links per flow bank, so every bank can refill a
+  // list head in the same cycle
+  for (genvar b = 0; b < FLOW_BANKS; b++) begin : g_link
+    txd_ram_1r1w #(
+        .WIDTH($bits(link_t)),
+        .DEPTH(POOL_ENTRIES)
+    ) u_link_ram (
+        .i_clk  (i_clk),
+        .i_we   (i_link_we),
+        .i_waddr(i_link_waddr),
+        .i_wdata(i_link_wdata),
+        .i_re   (i_link_re[b]),
+        .i_raddr(i_link_raddr[b]),
+        .o_rdata(o_link_rdata[b])
+    );
+  end
 
 `ifndef SYNTHESIS
   a_alloc_valid :

@@ -47,6 +47,7 @@ module tb_l2;
   logic sweep_slot;
   logic sweep_done;
   logic init_done;
+  logic [L2_BANKS-1:0] stat_miss;
 
   txd_l2 u_dut (
       .i_clk              (clk),
@@ -66,7 +67,8 @@ module tb_l2;
       .i_sweep            (sweep),
       .i_sweep_slot       (sweep_slot),
       .o_sweep_done       (sweep_done),
-      .o_init_done        (init_done)
+      .o_init_done        (init_done),
+      .o_stat_miss        (stat_miss)
   );
 
   // Stimulus controls
@@ -87,6 +89,8 @@ module tb_l2;
   int responses;
   int error_responses;
   int dram_reads;
+  int bank_reads[L2_BANKS];
+  int bank_misses[L2_BANKS];
   int dram_extra;
   longint mshr_full_cycles;
   int dram_pick[L2_BANKS];
@@ -145,9 +149,33 @@ module tb_l2;
       for (int b = 0; b < L2_BANKS; b++) begin
         if (mem_rd_valid[b] && mem_rd_ready[b]) dram_read(b, mem_rd[b]);
         if (mem_resp_valid[b] && mem_resp_ready[b]) dram_deliver(b);
+        if (stat_miss[b]) bank_misses[b]++;
+        if (bank_reads[b] > bank_misses[b]) begin
+          fail($sformatf(
+               "bank %0d: %0d DRAM reads but %0d misses counted", b, bank_reads[b], bank_misses[b]
+               ));
+          bank_misses[b] = bank_reads[b];
+        end
       end
     end
   end
+
+  function automatic int total_misses();
+    int n;
+    n = 0;
+    for (int b = 0; b < L2_BANKS; b++) n += bank_misses[b];
+    return n;
+  endfunction
+
+  // Every miss counted must have sent exactly one DRAM read by the end
+  task automatic check_misses();
+    for (int b = 0; b < L2_BANKS; b++) begin
+      if (bank_misses[b] != bank_reads[b]) begin
+        fail($sformatf(
+             "bank %0d: %0d misses counted, %0d DRAM reads", b, bank_misses[b], bank_reads[b]));
+      end
+    end
+  endtask
 
   task automatic check_response(int p, l2_resp_t r);
     pending_t entry;
@@ -204,6 +232,7 @@ module tb_l2;
     if (!reads_of.exists(m.line)) reads_of[m.line] = 0;
     reads_of[m.line]++;
     dram_reads++;
+    bank_reads[b]++;
     dram_q[b].push_back(d);
   endtask
 
@@ -368,10 +397,12 @@ module tb_l2;
   // Every port asks for one new line in the same cycle
   task automatic merge_phase(line_addr_t line);
     int reads_before;
+    int misses_before;
     $display("[%0d] merge of one line from every port", cycle);
     traffic_on = 0;
     wait_drain("before merge");
     @(posedge clk);
+    misses_before = total_misses();
     for (int p = 0; p < L2_PORTS; p++) begin
       inject[p] = '{line: line, slot: 1'b0, tag: '0};
       inject_valid[p] = 1'b1;
@@ -379,6 +410,9 @@ module tb_l2;
     repeat (2) @(posedge clk);
     wait_drain("merge");
     if (reads_of[line] != 1) fail($sformatf("merge: %0d DRAM reads, expected 1", reads_of[line]));
+    if (total_misses() != misses_before + 1) begin
+      fail($sformatf("merge: %0d misses counted, expected 1", total_misses() - misses_before));
+    end
     reads_before = reads_of[line];
     inject[0] = '{line: line, slot: 1'b1, tag: '0};
     inject_valid[0] = 1'b1;
@@ -386,11 +420,13 @@ module tb_l2;
     wait_drain("other slot");
     if (reads_of[line] != reads_before + 1) fail("a line of slot 0 hit for slot 1");
     reads_before = reads_of[line];
+    misses_before = total_misses();
     inject[1] = '{line: line, slot: 1'b0, tag: '0};
     inject_valid[1] = 1'b1;
     repeat (2) @(posedge clk);
     wait_drain("hit");
     if (reads_of[line] != reads_before) fail("a cached line was read again");
+    if (total_misses() != misses_before) fail("a hit was counted as a miss");
     traffic_on = 1;
   endtask
 
@@ -400,8 +436,13 @@ module tb_l2;
     @(negedge clk);
     rst_n <= 1'b0;
     repeat (3) @(negedge clk);
+    if (stat_miss != '0) fail("miss counted in reset");
     for (int p = 0; p < L2_PORTS; p++) pending[p].delete();
-    for (int b = 0; b < L2_BANKS; b++) dram_q[b].delete();
+    for (int b = 0; b < L2_BANKS; b++) begin
+      dram_q[b].delete();
+      bank_reads[b]  = 0;
+      bank_misses[b] = 0;
+    end
     rst_n <= 1'b1;
     #0.1;
     if (req_ready != '0) fail("request ready in the first cycle after reset");
@@ -428,6 +469,10 @@ module tb_l2;
     min_version[1] = 0;
     req_valid = '0;
     inject_valid = '0;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      bank_reads[b]  = 0;
+      bank_misses[b] = 0;
+    end
     resp_ready = '0;
     mem_rd_ready = '0;
     mem_resp_valid = '0;
@@ -471,6 +516,8 @@ module tb_l2;
     end
     traffic_on = 0;
     wait_drain("end");
+    check_misses();
+    $display("[%0d] %0d misses counted, one for each DRAM read", cycle, total_misses());
     $display("[%0d] %0d requests, %0d responses, %0d DRAM reads, %0d error responses", cycle,
              requests, responses, dram_reads, error_responses);
     if (responses == 0 || error_responses == 0) fail("no responses or no error responses");

@@ -124,6 +124,7 @@ module tb_match;
   int present_percent;
   int record_gap;
   bit singles_only;
+  bit one_bank;
   int slow_group;
   int slow_cycles;
   string mode;
@@ -862,6 +863,8 @@ module tb_match;
     while (ctxs.size() < flows) begin
       ctx_idx_t c;
       c = ctx_idx_t'($urandom_range(0, CTX_ENTRIES - 1));
+      // Even parity puts every context in one flow bank of the merge
+      if (one_bank) c[0] = ^c[CTX_IDX_W-1:1];
       if (!(c inside {ctxs})) ctxs.push_back(c);
     end
     flows_finished = 0;
@@ -964,6 +967,7 @@ module tb_match;
       default: ;
     endcase
     if ($test$plusargs("lists")) singles_only = 0;
+    one_bank = $test$plusargs("one_bank");
     if (!$value$plusargs("min_intake=%f", min_intake)) min_intake = 0.0;
     if (!$value$plusargs("min_events=%f", min_events)) min_events = 0.0;
     $display("[0] match test, mode %s, %0d flows x %0d segments, %0d clusters", mode, flows,

@@ -1,0 +1,209 @@
+Protocol models
+===============
+
+The miss path of the transition pipeline and the context write-back of the flow context manager are protocols whose ordering and replay rules carry the correctness of a scan, so both are model-checked in Murphi. Three models sit in ``model/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Kind
+     - Covers
+   * - ``txd_miss_msg.m``
+     - messages
+     - L1 miss, L2 request, DRAM read, fill and wake, across clusters
+   * - ``txd_ctx_msg.m``
+     - messages
+     - Context fetch, eviction and write-back of one flow
+   * - ``txd_l1_cycle.m``
+     - cycle by cycle
+     - One cluster's L1 pipeline from issue to write-back, with its tags, MSHRs, fill and wake engine
+
+A message model checks the protocol as the units exchange it, in any order the channels allow, and a message that a state does not expect is an error. The cycle model checks how the pipeline reads the protocol state in one stage and writes it in a later one, and it follows the registers of ``txd_xpipe``, ``txd_l1`` and ``txd_mshr`` as they are built.
+
+Running the models
+------------------
+
+You run every model with ``make model`` from the repository root. Each model is translated by rumur (Debian package ``rumur``) into a C checker, compiled with ``-O2 -mcx16`` and run with two threads and a five-minute limit. A model that needs longer must be cut down, and this document then says what it leaves out. The models are not part of CI, so run them after you change the miss path or the context manager.
+
+Fields that a state does not use (a waiter's MSHR number when the waiter is idle, a way's tag when the way is invalid) are undefined in every model. Keep it that way when you add a field, because a stale value in an idle field multiplies the state count without adding behavior.
+
+Liveness in rumur means that from every reached state a state with the given property can be reached. The checker also reports a deadlock when no rule can change the state.
+
+Results
+~~~~~~~
+
+The figures below come from one ``make model`` run on the shared development machine, which was loaded by other jobs at the time. The time is the checker's own report and grows with the load. The whole run, with translation and compilation, took 2 minutes 32 seconds, and the cycle model took up to 200 seconds in other runs on a busier machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - State size
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``txd_ctx_msg.m``
+     - 43 bits
+     - 412
+     - 1,084
+     - below 1 s
+     - no error
+   * - ``txd_l1_cycle.m``
+     - 204 bits
+     - 536,238
+     - 1,341,336
+     - 121 s
+     - no error, every cover point reached
+   * - ``txd_miss_msg.m``
+     - 140 bits
+     - 131,816
+     - 711,980
+     - 6 s
+     - no error
+
+Miss, fill and wake messages
+----------------------------
+
+``txd_miss_msg.m`` has two clusters of two lanes, one line in two version slots, one L1 MSHR per cluster, and one step per thread in each round. The threads of a round are spread over both slots. Each channel (L1 to L2, L2 to L1, L2 to DRAM, DRAM to L2) holds at most one message per cluster, line and slot, and channels deliver in any order, which covers DRAM reads that return out of order. The L1 and the L2 can evict a valid line at any time, and DRAM answers each read good or failed.
+
+The model checks the following:
+
+* Every parked thread has its waiter bit, and every waiter bit belongs to a parked thread.
+* An idle MSHR has no waiters, and no more than ``L1_MSHRS`` are busy.
+* An unfilled L1 MSHR always has its line on the way, and so does a busy L2 MSHR.
+* No second request or response is sent for one MSHR, and no response arrives without one.
+* A step never completes with the data of the other slot.
+* Every round of steps finishes (liveness).
+
+The writer of the model had to decide these rules, and the specification must state them:
+
+* L1 and L2 MSHRs are keyed by line address and version slot.
+* The fill sets the tag valid before any waiter wakes.
+* An MSHR frees only after its last waiter has been woken.
+* An error fill is not cached, and every waiter completes its step with the error.
+
+The model leaves out pipeline timing, bank conflicts, more than one line, the match unit and commit ports of the L2, and the AXI read-tag pool. A miss that finds no free MSHR waits until one frees rather than losing and issuing again. A miss that arrives after its line's fill, while the MSHR still wakes its waiters, joins that MSHR here, whereas the RTL requests the line again (see the rules taken from the RTL below).
+
+Context fetch and write-back
+----------------------------
+
+``txd_ctx_msg.m`` follows one flow's context. Its value counts finished segments modulo three, and zero stands for an invalid context. The context is invalid, being fetched or valid in the cache, and it can be dirty or held by a write error. At most one write-back is in flight. Reads and writes travel on separate channels and may pass each other, as AXI reads and writes do, and each DRAM access can fail.
+
+The model checks that a segment never starts on a stale context, that a scanning context is resident, that the newest value is always in the cache, in the write-back buffer or in DRAM, that no response arrives without its request, and that a segment can always start again (liveness).
+
+The writer had to decide these rules, and the specification must state them:
+
+* A fetch of a context whose write-back is still outstanding is served from the write-back buffer, not from DRAM.
+* A write error keeps the context resident and held with its error flag until the flow ends.
+* A read error restarts the flow from its start states.
+
+The model leaves out the second flow that shares a 64-byte line, sets and ways of the context cache, holding a context while its done tokens drain, the segment that finishes at once when every way of its set is held, and the pending-segment list. While a fetch is outstanding the data invariant is not checked.
+
+L1 pipeline, cycle by cycle
+---------------------------
+
+``txd_l1_cycle.m`` fires one rule per clock edge and moves every stage at once. Every register loads from the values it had before the edge, as in the RTL. The rule also makes the choices that the rest of the chip makes: which ready thread each lane issues and on which line, whether the L2 offers a response this cycle and whether it failed, and whether the front takes a wake.
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Lanes
+     - 2 (lane 0 runs two threads, lane 1 runs one)
+   * - L1
+     - 1 bank, 1 set, 2 ways
+   * - MSHRs
+     - 2
+   * - Lines and slots
+     - 3 pairs: line 0 in both slots and line 1 in slot 0
+   * - Steps
+     - 1 per thread in each round, and the next round starts when every thread is done
+
+A line's data is modeled as its (line, slot) pair, and a failed response carries a value that belongs to no line.
+
+Registers and tables
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Model state
+   * - S0 output, S1
+     - Issue flops and address stage, per lane valid and thread entry
+   * - S2
+     - Bank arbitration with rotating priority and same-word broadcast; winner's line and slot, per lane valid and served
+   * - S3
+     - Way state (invalid, pending, valid), tag with slot, MSHR number of a pending way, data, LRU bit; the registered outcome, MSHR number and read data
+   * - S4
+     - Result per lane (hit, lost or parked, with the word)
+   * - S5
+     - Write-back in the front, which completes, retries or parks the thread
+   * - MSHRs
+     - State (free, pending, waking), line, slot, way, request pending; one waiter record per lane and thread entry
+   * - Fill and wake
+     - Line request register, the L2's accepted requests and offered response, fill register, wake engine, per-lane wake register
+
+Properties
+~~~~~~~~~~
+
+The model checks these invariants and assertions:
+
+* An issued step is in exactly one stage, and a result arrives only for an issued step.
+* A parked step has exactly one waiter record or wake, and a wake arrives only for a parked thread.
+* A waiter points at a busy MSHR of its own line and slot.
+* At most one unfilled MSHR exists per line and slot, and a line is in at most one way.
+* A pending way and its MSHR agree on line, slot and way, and a fill writes only a way that is pending on it.
+* An unfilled MSHR has its line on the way, and no MSHR sends a second request or takes a fill without a request out.
+* A valid way holds its own line's data, and every hit and every wake without the error returns the data of the thread's line and slot.
+* Every round of steps finishes (liveness), so no parked thread is left without its wake.
+
+Cover points count how often the windows that the RTL must get right are reached: two lanes sharing a word, a miss lost to two pending ways or to busy MSHRs, a request meeting the fill of its line in S3, an error fill, a waiter held back by the front, a second thread of one lane parking on the same MSHR, and a request in S2 or S3 for the line whose MSHR frees in that cycle. Each was reached at least 2,000 times in the run above.
+
+Every property was seen to fail on a copy of the model with one planted fault, where needed with the properties that would fail first switched off. The faults include a tag compare that ignores the slot, a fill that leaves its bank open to reads, an MSHR freed when its fill arrives, a waiter that is never retired, and misses of one slot that never allocate. The last one breaks only the liveness property.
+
+Rules taken from the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model follows the decisions the RTL takes, and the specification must state each of them:
+
+* The MSHR lookup goes through the L1 tags. A miss reserves its victim way as pending, and the way holds the MSHR number, so a later miss of that line joins through the tag. The victim is never a pending way, so a miss whose set has both ways pending is lost, in addition to the lost misses that find every MSHR busy.
+* At most one MSHR is allocated per cluster and cycle, and other misses of that cycle are lost.
+* A fill owns its bank for one cycle, and the access it displaces is lost, whether a hit, a join or a miss.
+* The fill sets the way valid in its own cycle, and the wake engine starts in the next cycle. It wakes one waiter per lane per cycle, lowest thread entry first.
+* An MSHR frees in the cycle its last waiter is loaded into a wake register, because that register already holds the word. The front may take the wake later.
+* One fill is in progress at a time. The next fill waits in the fill register until the wake engine is idle, and the L2 response is held meanwhile.
+* An error fill sets the way back to invalid. A miss of that line afterwards allocates a new MSHR and requests the line again, even while the failed MSHR still wakes its waiters, so two busy MSHRs can hold one line and slot for a few cycles. Only one of them is ever unfilled. The same can happen after a good fill whose line is evicted before all its waiters are woken, but that takes a third MSHR, so the model does not reach it.
+
+The fill's hold on its bank is what keeps waiters from being lost. If the bank stayed open, a request that joins in the fill cycle would be recorded one cycle later, and the wake engine could drain the MSHR's only earlier waiter and free it in that same cycle. The cases below are the counterexamples the model produced, and the tests of the transition pipeline must reach each of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - Join meets the fill
+     - Lane 0 misses line A, and the MSHR's fill reaches the bank in the cycle when lane 1's request for line A is in S3.
+     - Lane 1 is lost, issues again and hits. The MSHR frees after lane 0's wake, and no waiter remains.
+   * - Miss after an error fill
+     - Two threads of lane 0 park on line A. The L2 returns an error, and lane 1 misses line A while the second waiter of lane 0 is still queued.
+     - Both lane 0 threads complete with the error. Lane 1 allocates a second MSHR and completes with good data when it arrives.
+
+What the cycle model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cycle model was cut down to finish within the time limit. It leaves out these parts:
+
+* More than one bank, so the allocation limit never chooses between banks.
+* More than one set and word offsets within a line. Lanes on the same line always ask for the same word.
+* A third MSHR. With two, no response can wait for the wake engine, because the L2 has nothing else to offer.
+* Backpressure on line requests. The L2 takes one every cycle, so the request arbiter always has at most one request and its pointer is left out.
+* The L1 clear of a retiring slot, reset in mid-traffic, and the accept credits of the front, which appear only as the front holding off a wake.
+* A lane's third thread and a thread's later steps.
