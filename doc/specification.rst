@@ -168,7 +168,9 @@ Miss handling
 
 A miss parks the thread on an MSHR keyed by line address and version slot and takes the lane out of the warp. A second miss to a pending line joins that MSHR. Each MSHR keeps its waiters per lane, so a fill wakes one waiter in every lane each cycle. The fill completes the parked step: the waiter's word is taken from the fill line, the next state is written back through the same path as a hit, and the thread enters its ready FIFO with the step done. A thread therefore never misses twice on the same step, and eviction cannot livelock it. A miss that finds all 32 MSHRs busy is treated as a loser.
 
-An AXI read error poisons the request. The line is not cached, every waiter completes its step with the error flag, and its thread ends. The group's saved state becomes its start state and the segment's verdict carries the error.
+The MSHR lookup is the L1 tag compare itself. A miss that allocates an MSHR reserves a way of its set as pending, and a later miss to that line matches the pending way and joins. One MSHR is allocated per cycle. A miss also loses when both ways of its set are pending. A fill is written into its bank in one cycle in which that bank is closed to reads, the way becomes valid at the end of that cycle, and the waiters wake from the next cycle on. A cluster writes at most one fill at a time, so the next L2 response waits until the previous fill's waiters have all moved to their wake registers. An MSHR frees in the cycle its last waiter moves into a wake register.
+
+An AXI read error poisons the request. The line is not cached, every waiter completes its step with the error flag, and its thread ends. Because the way goes back to invalid, a miss that arrives while the failed MSHR is still waking its waiters allocates a new MSHR and reads the line again, so for a few cycles two MSHRs can hold one line, of which only one waits for a fill. The group's saved state becomes its start state and the segment's verdict carries the error.
 
 Memory hierarchy
 ----------------
@@ -182,9 +184,9 @@ Every L1 and L2 tag carries the version slot of the request that filled it, and 
 Flows and segments
 ------------------
 
-The ingress cuts the input into segments, one per packet, allocates 256-byte pages from a free list and writes each 64-byte beat as one row of the payload buffer. Row *r* of page *p* is in bank (4p + r) mod 16, so the two rows of a window that crosses a row boundary, or a page boundary, are always in different banks and are read in the same cycle. The requesters of the banks are the ingress write port, the egress read port and two window-fetch ports per cluster, with a rotating grant per bank.
+The ingress cuts the input into segments, one per packet, allocates 256-byte pages from a free list and writes each 64-byte beat as one row of the payload buffer. Row *r* of page *p* is in bank (4p + r) mod 16, so the two rows of a window that crosses a row boundary, or a page boundary, are always in different banks and are read in the same cycle. The requesters of the banks are the ingress write port, the egress read port and two window-fetch ports per cluster. The ingress write always wins its bank and the egress read comes next, while the window ports take turns in a rotating order. A stream moves to a new bank every row, so a window rarely waits. Once the oldest waiting window has waited four cycles, both row ports are held for one cycle so that it is served. A read answers exactly three cycles after it is granted.
 
-The ingress owns the per-flow pending lists in its pending-flow table, which is 4-way set-associative on the flow ID with 4,096 entries. An entry exists while its flow is busy or has pending segments. It holds the head and tail of the flow's list of segment descriptors and the busy flag, which is the segment lock. An arrival appends to the list. If the flow is not busy and its list was empty, the flow enters the start queue, a FIFO with at most one entry per flow. An arrival whose set is full waits and the ingress backpressures. The wait is bounded because entries free as flows finish.
+The ingress owns the per-flow pending lists in its pending-flow table, which is 4-way set-associative on the flow ID with 4,096 entries. An entry exists while its flow is busy or has pending segments. It holds the head and tail of the flow's list of segment descriptors and the busy flag, which is the segment lock. An arrival appends to the list. If the flow is not busy and its list was empty, the flow enters the start queue, a FIFO with at most one entry per flow. An arrival whose set is full waits and the ingress backpressures. The wait is bounded because entries free as flows finish. The table RAM is split into four banks by the low set bits, and two operations run per cycle when they fall in different banks: an arrival or a start-queue pop on one path, and a segment finish on the other. A segment that fits in one page records that page as its second page as well.
 
 The flow context manager pops the start queue, takes the head segment of that flow, and sets the busy flag. It finds the flow's 32-byte context in its cache or in DRAM and applies the segment's flow_start. It binds the version, sends a segment start record to the match unit and creates one thread per group, on lanes chosen round-robin among lanes with free entries using per-lane credits. When every group has reported its final state, the segment has finished scanning. The manager saves the states, applies flow_end by invalidating the context, and tells the ingress, which clears busy and requeues the flow if its list is not empty. A flow's next segment therefore never starts before its previous one has finished in every group, and flow flags take effect in arrival order. A segment with no groups to scan (length 0, malformed, or a profile with no groups) finishes at once, still in order.
 
@@ -195,7 +197,9 @@ Match unit
 
 The match unit keeps, for each flow with a segment in flight and each group index, an in-order list of records in a shared pool. The segment start record arrives before any of the segment's threads exist. It carries the segment sequence number and group mask and resets the flow's group positions. Accept records carry the segment sequence and the segment offset, and this pair is the merge key. An accept record becomes one event per rule ID of the accepting state, resolved by reading the group's match record, and list, through the L2.
 
-The head of group *g*'s list leaves only when, for every other group *h* of the flow, *h*'s head has a later key (or the same key and *h* > *g*), or *h*'s list is empty and *h* has reported a position past it, or *h* has finished the segment. A head whose rule IDs are still being read blocks its flow. Positions are reported by accept records and by each thread's completion marker, which travels behind the thread's accept records on the same path. After the last event of a segment the match unit puts the segment's done token into the flow's ordered stream, and the egress releases the packet only on that token. Tokens of one flow leave in segment order, so release keeps per-flow arrival order even when a short segment finishes scanning before the previous segment's events have left.
+The head of group *g*'s list leaves only when, for every other group *h* of the flow, *h*'s head has a later key (or the same key and *h* > *g*), or *h*'s list is empty and *h* has reported a position past it, or *h* has finished the segment. A head whose rule IDs are still being read blocks its flow. Positions are reported by accept records and by each thread's completion marker, which travels behind the thread's accept records on the same path. After the last event of a segment the match unit puts the segment's done token into the flow's ordered stream, and the egress releases the packet only on that token. Tokens of one flow leave in segment order, so release keeps per-flow arrival order even when a short segment finishes scanning before the previous segment's events have left. The egress takes a done token only once every event ahead of it has left on the event stream, and it can hold one token per segment descriptor, so a stalled packet output never stops the event stream.
+
+The flow state is split into two banks by an XOR fold of the context index, so that an accept record and another operation can run in the same cycle. Rule-ID reads of different flows overlap in up to 32 walkers, while the reads of one flow are chained so that its events leave in order.
 
 Every resident thread is guaranteed room for one record: each thread entry owns one reserved pool entry, and each cluster holds credits for a shared part of the pool. A record that finds the thread's reserved entry in use and no shared credit takes its step back as a loser. The slowest group of every flow can therefore always report its next position, so the merge cannot deadlock. The match unit returns each pool entry to its owner when the record's last event leaves.
 
@@ -212,6 +216,18 @@ Flow control
 ------------
 
 Every internal interface is valid/ready or credit based, and nothing is dropped under backpressure. A stalled output fills the payload buffer, and then the ingress deasserts TREADY. Events and packets leave on separate streams with their own queues, so a stalled packet output does not stop the event stream, and the reverse.
+
+Protocol models
+---------------
+
+The miss, fill and wake rules and the context fetch and write-back rules were model-checked before the L1 and MSHR RTL was written. The models and what they leave out are described in the Texoma-DFA protocol models document. Their writers had to decide the following, and the RTL follows each rule:
+
+* MSHRs are keyed by line and version slot, so a thread never completes with a line of the other slot.
+* The tag is valid before the first waiter wakes, and an MSHR frees only after its last waiter has its word.
+* An error fill is not cached, and every waiter completes with the error.
+* A request that meets the fill of its line in the bank's fill cycle loses and replays. If it joined instead, the join could be recorded after the MSHR's last wake and the thread would never wake.
+* A fetch of a context whose write-back is still outstanding is served from the write-back buffer, because a read can pass a write in the fabric.
+* A write error keeps the context resident, and a read error restarts the flow from its start states.
 
 Reset
 -----
