@@ -38,7 +38,7 @@ module txd_rr_arb #(
     if (!i_rst_n) begin
       mask_r <= '1;
     end else if (i_advance && o_valid) begin
-      mask_r <= ~(o_grant - 1'b1) & ~o_grant;
+      mask_r <= (masked_req != '0) ? ~(masked_req ^ (masked_req - 1'b1)) : ~(i_req ^ (i_req - 1'b1));
     end
   end
 

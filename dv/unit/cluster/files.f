@@ -1,0 +1,24 @@
++define+TXD_NUM_CLUSTERS=1
++incdir+rtl/pkg
+rtl/pkg/txd_pkg.sv
+rtl/pkg/txd_cluster_pkg.sv
+rtl/lib/txd_fifo.sv
+rtl/lib/txd_pipe_reg.sv
+rtl/lib/txd_rr_arb.sv
+rtl/lib/txd_ram_1rw.sv
+rtl/lib/txd_ram_1r1w.sv
+rtl/cluster/txd_xpipe_addr.sv
+rtl/cluster/txd_bank_arb.sv
+rtl/cluster/txd_l1_bank.sv
+rtl/cluster/txd_l1.sv
+rtl/cluster/txd_mshr_lane.sv
+rtl/cluster/txd_mshr.sv
+rtl/cluster/txd_xpipe.sv
+rtl/cluster/txd_lane_queue.sv
+rtl/cluster/txd_opcoll.sv
+rtl/cluster/txd_writeback.sv
+rtl/cluster/txd_warp_sched.sv
+rtl/cluster/txd_win_fetch.sv
+rtl/cluster/txd_accept_out.sv
+rtl/cluster/txd_cluster.sv
+dv/unit/cluster/tb_cluster.sv

@@ -1,0 +1,912 @@
+// Cluster testbench
+
+module tb_cluster;
+  import txd_pkg::*;
+  import txd_cluster_pkg::*;
+
+  localparam int PB_LATENCY = 3;
+  localparam int READY_WAIT_BOUND = 4096;
+  localparam int USED_GROUPS = 4;
+  localparam int CLASS_ROWS = 256;
+
+  // Expected record of a thread
+  typedef struct {
+    bit          accept;
+    bit          last;
+    bit          err;
+    bit          fill_err;
+    bit          list;
+    int unsigned seg_offset;
+    int unsigned state;
+  } exp_rec_t;
+
+  class thread_c;
+    int             id;
+    int             lane;
+    int             entry;
+    thread_create_t rec;
+    int             pages        [$];
+    int unsigned    state_at     [$];
+    int unsigned    class_at     [$];
+    exp_rec_t       exp          [$];
+    int             last_issue;
+    int             fetches;
+    int             fetch_offset;
+    int             final_offset;
+    bit             marker_seen;
+    bit             reserve_out;
+    bit             counted_free;
+  endclass
+
+  // Settings
+  int     cycle_limit;
+  int     thread_total;
+  int     max_len;
+  int     threshold;
+  int     oldest;
+  int     l2_min;
+  int     l2_max;
+  int     err_permille;
+  int     terr_pct;
+  int     accept_pct;
+  int     accept_ready_pct;
+  int     win_ready_pct;
+  int     l2_ready_pct;
+  int     release_delay;
+  int     state_bits_max;
+  int     state_bits_min;
+  int     row_shift_min;
+  int     reset_at;
+  string  scenario;
+
+  // Clock and reset
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // Cluster ports
+  logic                  create_valid;
+  logic                  create_ready;
+  thread_create_t        create_rec;
+  logic                  credit_return  [NUM_LANES];
+  logic                  accept_valid;
+  logic                  accept_ready;
+  accept_t               accept_rec;
+  logic                  release_valid;
+  pool_release_t         release_rec;
+  logic                  win_req_valid  [WIN_PORTS];
+  logic                  win_req_ready  [WIN_PORTS];
+  win_req_t              win_req        [WIN_PORTS];
+  logic                  win_resp_valid [WIN_PORTS];
+  win_resp_t             win_resp       [WIN_PORTS];
+  logic                  l2_req_valid;
+  logic                  l2_req_ready;
+  l2_req_t               l2_req;
+  logic                  l2_resp_valid;
+  logic                  l2_resp_ready;
+  l2_resp_t              l2_resp;
+  logic                  class_wr_valid;
+  class_wr_t             class_wr;
+  logic           [ 5:0] warp_threshold;
+  logic           [15:0] oldest_bound;
+  cluster_stats_t        stats;
+
+  txd_cluster #(
+      .CLUSTER_ID(0)
+  ) dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_create_valid  (create_valid),
+      .o_create_ready  (create_ready),
+      .i_create        (create_rec),
+      .o_credit_return (credit_return),
+      .o_accept_valid  (accept_valid),
+      .i_accept_ready  (accept_ready),
+      .o_accept        (accept_rec),
+      .i_release_valid (release_valid),
+      .i_release       (release_rec),
+      .o_win_req_valid (win_req_valid),
+      .i_win_req_ready (win_req_ready),
+      .o_win_req       (win_req),
+      .i_win_resp_valid(win_resp_valid),
+      .i_win_resp      (win_resp),
+      .o_l2_req_valid  (l2_req_valid),
+      .i_l2_req_ready  (l2_req_ready),
+      .o_l2_req        (l2_req),
+      .i_l2_resp_valid (l2_resp_valid),
+      .o_l2_resp_ready (l2_resp_ready),
+      .i_l2_resp       (l2_resp),
+      .i_class_wr_valid(class_wr_valid),
+      .i_class_wr      (class_wr),
+      .i_l1_clear      (1'b0),
+      .i_l1_clear_slot (1'b0),
+      .i_warp_threshold(warp_threshold),
+      .i_oldest_bound  (oldest_bound),
+      .o_stats         (stats)
+  );
+
+  // Table model
+  int unsigned state_bits[NUM_VSLOTS][USED_GROUPS];
+  int unsigned row_shift [NUM_VSLOTS][USED_GROUPS];
+
+  function automatic logic [63:0] mix(input logic [63:0] x);
+    logic [63:0] z;
+    z = x + 64'h9E3779B97F4A7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D049BB133111EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic addr_t table_base(input int slot, input int group);
+    return addr_t'(slot * NUM_GROUPS + group + 1) << 24;
+  endfunction
+
+  function automatic int unsigned class_of(input int slot, input int group, input int b);
+    logic [63:0] h;
+    h = mix({32'hC1A5, 8'(slot), 8'(group), 8'(b), 8'h0});
+    return int'(h[5:0]) & ((1 << row_shift[slot][group]) - 1);
+  endfunction
+
+  // Return the transition word stored at a table address
+  function automatic word_t word_at(input addr_t addr);
+    int    index;
+    int    slot;
+    int    group;
+    logic [63:0] h;
+    trans_t t;
+    index = int'(addr >> 24) - 1;
+    slot = index / NUM_GROUPS;
+    group = index % NUM_GROUPS;
+    h = mix({24'h0, addr});
+    t = '0;
+    if (slot < NUM_VSLOTS && group < USED_GROUPS) begin
+      t.next_state = state_t'(h[23:0] & ((64'd1 << state_bits[slot][group]) - 1));
+      if (terr_pct > 0 && int'(h[47:40]) % 100 < terr_pct) begin
+        t.next_state = t.next_state | (state_t'(1) << state_bits[slot][group]);
+      end
+      t.accept = int'(h[39:32]) % 100 < accept_pct;
+      t.list = h[48];
+      t.reserved = h[54:49];
+    end else begin
+      t = trans_t'(h[31:0]);
+    end
+    return word_t'(t);
+  endfunction
+
+  function automatic bit line_error(input logic slot, input line_addr_t line);
+    logic [63:0] h;
+    h = mix({23'h0, slot, 6'h3F, line} ^ 64'hE77E77);
+    return int'(h[15:0] % 1000) < err_permille;
+  endfunction
+
+  // Payload pages
+  byte unsigned page_mem           [NUM_PAGES] [  PAGE_BYTES];
+  page_t        page_link          [NUM_PAGES];
+  int           free_pages         [        $];
+
+  // Threads
+  thread_c      by_flow            [int];
+  thread_c      by_entry           [NUM_LANES] [LANE_THREADS];
+  int           credits            [NUM_LANES];
+  int           freeable           [NUM_LANES];
+  int           created;
+  int           finished;
+  int           errors;
+  int           next_lane;
+  int           shared_out;
+
+  // Counters
+  longint       issue_lanes_sum;
+  longint       useful_sum;
+  longint       loser_sum;
+  longint       miss_sum;
+  longint       measure_from;
+  longint       measure_to;
+  longint       active_cycles;
+  longint       fetch_sum;
+  longint       mshr_full_cycles;
+  int           fill_err_markers;
+  int           terr_markers;
+  int           page_cross_threads;
+  int           full_same_warps;
+  int           full_parked_warps;
+  int           oldest_picks;
+  int           switch_outs;
+  int           max_ready_wait;
+  int           accepts_seen;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endtask
+
+  // Build a thread and its expected records
+  function automatic thread_c make_thread(input int lane, input int slot, input int group,
+                                          input int start_state, input int len,
+                                          input thread_c copy_of);
+    thread_c t;
+    int npages;
+    int unsigned state;
+    t = new();
+    t.id = created;
+    t.lane = lane;
+    npages = (len + PAGE_BYTES - 1) / PAGE_BYTES;
+    for (int i = 0; i < npages; i++) begin
+      int p;
+      p = free_pages.pop_front();
+      t.pages.push_back(p);
+      for (int b = 0; b < PAGE_BYTES; b++) begin
+        page_mem[p][b] = (copy_of != null) ? page_mem[copy_of.pages[i]][b] : 8'($urandom);
+      end
+    end
+    for (int i = 0; i < npages; i++) begin
+      page_link[t.pages[i]] = (i + 1 < npages) ? page_t'(t.pages[i+1]) : page_t'($urandom);
+    end
+
+    t.rec = '0;
+    t.rec.lane = lane_t'(lane);
+    t.rec.svec.state = state_t'(start_state);
+    t.rec.svec.offset = '0;
+    t.rec.svec.group = group_t'(group);
+    t.rec.svec.gidx = gidx_t'($urandom);
+    t.rec.svec.slot = 1'(slot);
+    t.rec.svec.rescan = 1'($urandom);
+    t.rec.ctx_idx = ctx_idx_t'($urandom);
+    t.rec.flow_id = flow_id_t'(created);
+    t.rec.flow_base = $urandom;
+    t.rec.seq = seq_t'($urandom);
+    t.rec.seg_id = seg_id_t'($urandom);
+    t.rec.len = offset_t'(len);
+    t.rec.first_page = page_t'(t.pages[0]);
+    t.rec.second_page = (npages > 1) ? page_t'(t.pages[1]) : page_t'($urandom);
+    t.rec.group_mask = gmask_t'($urandom);
+    t.rec.table_base = table_base(slot, group);
+    t.rec.state_bits = STATE_BITS_W'(state_bits[slot][group]);
+    t.rec.row_shift = ROW_SHIFT_W'(row_shift[slot][group]);
+    t.rec.base_hash = line_hash(t.rec.table_base[ADDR_W-1:LINE_OFFSET_W]);
+
+    // Walk the segment with the step rule
+    state = start_state;
+    for (int k = 0; k < len; k++) begin
+      int unsigned b;
+      int unsigned cls;
+      addr_t addr;
+      trans_t tr;
+      exp_rec_t e;
+      b   = page_mem[t.pages[k/PAGE_BYTES]][k%PAGE_BYTES];
+      cls = class_of(slot, group, b);
+      t.state_at.push_back(state);
+      t.class_at.push_back(cls);
+      addr = t.rec.table_base | (addr_t'(state) << (row_shift[slot][group] + 2)) | (addr_t'(cls) << 2);
+      e = '{default: 0};
+      e.seg_offset = k + 1;
+      if (line_error(1'(slot), addr[ADDR_W-1:LINE_OFFSET_W])) begin
+        e.last = 1;
+        e.err = 1;
+        e.fill_err = 1;
+        t.exp.push_back(e);
+        break;
+      end
+      tr = trans_t'(word_at(addr));
+      if ((int'(tr.next_state) >> state_bits[slot][group]) != 0) begin
+        e.last = 1;
+        e.err  = 1;
+        t.exp.push_back(e);
+        break;
+      end
+      e.accept = tr.accept;
+      e.list   = tr.list;
+      e.state  = tr.next_state;
+      e.last   = (k + 1 == len);
+      if (e.accept || e.last) t.exp.push_back(e);
+      state = tr.next_state;
+    end
+    t.final_offset = t.exp[$].seg_offset;
+    t.last_issue   = -1;
+    return t;
+  endfunction
+
+  // Settings and tables
+  initial begin
+    if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 300000;
+    if (!$value$plusargs("threads=%d", thread_total)) thread_total = 400;
+    if (!$value$plusargs("max_len=%d", max_len)) max_len = 300;
+    if (!$value$plusargs("threshold=%d", threshold)) threshold = 24;
+    if (!$value$plusargs("oldest=%d", oldest)) oldest = 256;
+    if (!$value$plusargs("l2_min=%d", l2_min)) l2_min = 8;
+    if (!$value$plusargs("l2_max=%d", l2_max)) l2_max = 40;
+    if (!$value$plusargs("err_permille=%d", err_permille)) err_permille = 0;
+    if (!$value$plusargs("terr_pct=%d", terr_pct)) terr_pct = 0;
+    if (!$value$plusargs("accept_pct=%d", accept_pct)) accept_pct = 3;
+    if (!$value$plusargs("accept_ready=%d", accept_ready_pct)) accept_ready_pct = 70;
+    if (!$value$plusargs("win_ready=%d", win_ready_pct)) win_ready_pct = 80;
+    if (!$value$plusargs("l2_ready=%d", l2_ready_pct)) l2_ready_pct = 80;
+    if (!$value$plusargs("release_delay=%d", release_delay)) release_delay = 20;
+    if (!$value$plusargs("state_bits_max=%d", state_bits_max)) state_bits_max = 6;
+    if (!$value$plusargs("state_bits_min=%d", state_bits_min)) state_bits_min = 2;
+    if (!$value$plusargs("row_shift_min=%d", row_shift_min)) row_shift_min = 2;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("measure_from=%d", measure_from)) measure_from = 0;
+    if (!$value$plusargs("measure_to=%d", measure_to)) measure_to = 64'h7FFF_FFFF_FFFF;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    for (int s = 0; s < NUM_VSLOTS; s++) begin
+      for (int g = 0; g < USED_GROUPS; g++) begin
+        state_bits[s][g] = $urandom_range(state_bits_max, state_bits_min);
+        row_shift[s][g]  = $urandom_range(MAX_ROW_SHIFT, row_shift_min);
+      end
+    end
+    warp_threshold = 6'(threshold);
+    oldest_bound   = 16'(oldest);
+    $display(
+        "tb_cluster: scenario %s, %0d threads, lengths to %0d, threshold %0d, oldest bound %0d",
+        scenario, thread_total, max_len, threshold, oldest);
+  end
+
+  // Reset the test state
+  task automatic clear_state();
+    free_pages.delete();
+    for (int p = 0; p < NUM_PAGES; p++) free_pages.push_back(p);
+    free_pages.shuffle();
+    by_flow.delete();
+    for (int l = 0; l < NUM_LANES; l++) begin
+      credits[l]  = LANE_THREADS;
+      freeable[l] = 0;
+      for (int e = 0; e < LANE_THREADS; e++) by_entry[l][e] = null;
+    end
+    shared_out = 0;
+  endtask
+
+  // Load the class RAMs through the broadcast port
+  task automatic load_classes();
+    for (int s = 0; s < NUM_VSLOTS; s++) begin
+      for (int r = 0; r < CLASS_ROWS; r++) begin
+        class_wr_t w;
+        w = '0;
+        w.slot = 1'(s);
+        w.row = 8'(r);
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          w.classes[CLASS_W*g+:CLASS_W] = (g < USED_GROUPS) ? CLASS_W'(class_of(s, g, r)) :
+              CLASS_W'($urandom);
+        end
+        class_wr <= w;
+        class_wr_valid <= 1'b1;
+        @(posedge clk);
+      end
+    end
+    class_wr_valid <= 1'b0;
+  endtask
+
+  // Creation driver
+  int      batch_left;
+  int      batch_slot;
+  int      batch_group;
+  int      batch_state;
+  int      batch_len;
+  thread_c batch_first;
+  bit      creating;
+
+  task automatic next_create();
+    thread_c t;
+    int lane;
+    int slot;
+    int group;
+    int len;
+    int st;
+    create_valid <= 1'b0;
+    if (!creating || created >= thread_total) return;
+    if (scenario == "sameline") begin
+      if (batch_left == 0) begin
+        for (int l = 0; l < NUM_LANES; l++) if (credits[l] == 0) return;
+        batch_left  = NUM_LANES;
+        batch_slot  = $urandom_range(1);
+        batch_group = $urandom_range(USED_GROUPS - 1);
+        batch_state = $urandom_range((1 << state_bits[batch_slot][batch_group]) - 1);
+        batch_len   = $urandom_range(max_len, 1);
+        batch_first = null;
+      end
+      lane = NUM_LANES - batch_left;
+      if (credits[lane] == 0) return;
+      slot = batch_slot;
+      group = batch_group;
+      st = batch_state;
+      len = batch_len;
+    end else begin
+      lane = -1;
+      for (int i = 0; i < NUM_LANES; i++) begin
+        int l;
+        l = (next_lane + i) % NUM_LANES;
+        if (lane < 0 && credits[l] > 0) lane = l;
+      end
+      if (lane < 0) return;
+      next_lane = (lane + 1) % NUM_LANES;
+      slot = $urandom_range(1);
+      group = $urandom_range(USED_GROUPS - 1);
+      st = $urandom_range((1 << state_bits[slot][group]) - 1);
+      len = ($urandom_range(3) == 0) ? $urandom_range(40, 1) : $urandom_range(max_len, 1);
+    end
+    if (free_pages.size() < (len + PAGE_BYTES - 1) / PAGE_BYTES) return;
+    t = make_thread(lane, slot, group, st, len, batch_first);
+    if (scenario == "sameline") begin
+      if (batch_first == null) batch_first = t;
+      batch_left--;
+    end
+    by_flow[created] = t;
+    created++;
+    credits[lane]--;
+    create_rec   <= t.rec;
+    create_valid <= 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      create_valid <= 1'b0;
+    end else begin
+      if (create_valid && create_ready) begin
+        thread_c t;
+        int e;
+        t = by_flow[int'(create_rec.flow_id)];
+        e = int'(dut.free_entry[create_rec.lane]);
+        if (by_entry[t.lane][e] != null && !by_entry[t.lane][e].counted_free) begin
+          fail($sformatf("lane %0d entry %0d reused before it was freed", t.lane, e));
+        end
+        t.entry = e;
+        by_entry[t.lane][e] = t;
+        next_create();
+      end else if (!create_valid) begin
+        next_create();
+      end
+    end
+  end
+
+  // Issue monitor: every issued step must be the thread's next byte, in order
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int lanes;
+      bit same;
+      lanes = 0;
+      same  = 1;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (dut.issue_valid[l]) begin
+          issue_t is;
+          thread_c t;
+          int k;
+          is = dut.issue[l];
+          lanes++;
+          if (is.svec.state != dut.issue[0].svec.state || is.cls != dut.issue[0].cls
+              || is.table_base != dut.issue[0].table_base)
+            same = 0;
+          t = by_entry[l][is.entry];
+          if (t == null) begin
+            fail($sformatf("lane %0d issued unknown entry %0d", l, is.entry));
+            continue;
+          end
+          k = int'(is.svec.offset);
+          if (k >= t.state_at.size()) begin
+            fail($sformatf("thread %0d issued offset %0d past its end", t.id, k));
+            continue;
+          end
+          if (k < t.last_issue) fail($sformatf("thread %0d stepped back to %0d", t.id, k));
+          if (is.svec.state != state_t'(t.state_at[k])) begin
+            fail($sformatf(
+                 "thread %0d offset %0d state %0h expected %0h",
+                 t.id,
+                 k,
+                 is.svec.state,
+                 t.state_at[k]
+                 ));
+          end
+          if (is.cls != class_t'(t.class_at[k])) begin
+            fail($sformatf(
+                 "thread %0d offset %0d class %0d expected %0d", t.id, k, is.cls, t.class_at[k]));
+          end
+          if (is.table_base != t.rec.table_base || is.row_shift != t.rec.row_shift
+              || is.base_hash != t.rec.base_hash || is.svec.group != t.rec.svec.group) begin
+            fail($sformatf("thread %0d issued with wrong table fields", t.id));
+          end
+          t.last_issue = k;
+        end
+      end
+      if (lanes == NUM_LANES && same) full_same_warps++;
+      if (dut.result_valid == '1) begin
+        bit all_parked;
+        all_parked = 1;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (dut.result[l].outcome != STEP_PARKED) all_parked = 0;
+        end
+        if (all_parked) full_parked_warps++;
+      end
+      if (cycle >= measure_from && cycle < measure_to) begin
+        issue_lanes_sum += lanes;
+        active_cycles++;
+        useful_sum += stats.useful_steps;
+        loser_sum += stats.losers;
+        miss_sum += stats.misses;
+      end
+      fetch_sum += stats.window_fetch;
+      if (stats.mshr_full) mshr_full_cycles++;
+      if (dut.u_sched.oldest_pick) oldest_picks++;
+      if (dut.u_sched.switch_out && dut.stay != '0) switch_outs++;
+    end
+  end
+
+  // Ready wait bound
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_wait
+    int wait_cycles[LANE_THREADS];
+    always @(posedge clk) begin
+      for (int e = 0; e < LANE_THREADS; e++) begin
+        if (!rst_n || !dut.g_lane[l].u_queue.ready_bits[e]) begin
+          wait_cycles[e] = 0;
+        end else begin
+          wait_cycles[e]++;
+          if (wait_cycles[e] > max_ready_wait) max_ready_wait = wait_cycles[e];
+          if (wait_cycles[e] == READY_WAIT_BOUND + 1) begin
+            fail($sformatf(
+                 "lane %0d entry %0d ready for more than %0d cycles", l, e, READY_WAIT_BOUND));
+          end
+        end
+      end
+    end
+  end
+
+  // Payload buffer model with a fixed latency per port
+  logic      pb_valid[WIN_PORTS][PB_LATENCY];
+  win_resp_t pb_data [WIN_PORTS][PB_LATENCY];
+
+  for (genvar p = 0; p < WIN_PORTS; p++) begin : g_pb
+    assign win_resp_valid[p] = pb_valid[p][PB_LATENCY-1];
+    assign win_resp[p] = pb_data[p][PB_LATENCY-1];
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        for (int i = 0; i < PB_LATENCY; i++) pb_valid[p][i] <= 1'b0;
+        win_req_ready[p] <= 1'b0;
+      end else begin
+        win_resp_t r;
+        r = '0;
+        if (win_req_valid[p] && win_req_ready[p]) begin
+          int lane;
+          int entry;
+          int off;
+          thread_c t;
+          lane = int'(win_req[p].tag[WIN_TAG_W-1:ENTRY_W]);
+          entry = int'(win_req[p].tag[ENTRY_W-1:0]);
+          t = by_entry[lane][entry];
+          if (t == null) begin
+            fail($sformatf("window request for unknown lane %0d entry %0d", lane, entry));
+          end else begin
+            off = t.fetch_offset;
+            if (int'(win_req[p].offset) != off % PAGE_BYTES
+                || int'(win_req[p].cur_page) != t.pages[off/PAGE_BYTES]
+                || (off / PAGE_BYTES + 1 < t.pages.size()
+                    && int'(win_req[p].next_page) != t.pages[off/PAGE_BYTES+1])) begin
+              fail($sformatf(
+                   "thread %0d window at %0d: offset %0d pages %0d %0d",
+                   t.id,
+                   off,
+                   win_req[p].offset,
+                   win_req[p].cur_page,
+                   win_req[p].next_page
+                   ));
+            end
+            t.fetch_offset += WINDOW_BYTES;
+            t.fetches++;
+          end
+          for (int i = 0; i < WINDOW_BYTES; i++) begin
+            int pos;
+            pos = int'(win_req[p].offset) + i;
+            r.data[8*i+:8] = (pos < PAGE_BYTES) ? page_mem[win_req[p].cur_page][pos]
+                                                : page_mem[win_req[p].next_page][pos-PAGE_BYTES];
+          end
+          r.tag = win_req[p].tag;
+          r.next_link = page_link[win_req[p].next_page];
+        end
+        pb_valid[p][0] <= win_req_valid[p] && win_req_ready[p];
+        pb_data[p][0]  <= r;
+        for (int i = 1; i < PB_LATENCY; i++) begin
+          pb_valid[p][i] <= pb_valid[p][i-1];
+          pb_data[p][i]  <= pb_data[p][i-1];
+        end
+        win_req_ready[p] <= $urandom_range(99) < win_ready_pct;
+      end
+    end
+  end
+
+  // L2 model with random latency and order
+  typedef struct {
+    l2_req_t req;
+    longint  due;
+  } l2_item_t;
+  l2_item_t l2_pending[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l2_pending.delete();
+      l2_req_ready  <= 1'b0;
+      l2_resp_valid <= 1'b0;
+    end else begin
+      if (l2_req_valid && l2_req_ready) begin
+        l2_item_t it;
+        it.req = l2_req;
+        it.due = cycle + $urandom_range(l2_max, l2_min);
+        l2_pending.push_back(it);
+      end
+      if (!l2_resp_valid || l2_resp_ready) begin
+        int pick;
+        int seen;
+        pick = -1;
+        seen = 0;
+        foreach (l2_pending[i]) begin
+          if (l2_pending[i].due <= cycle) begin
+            seen++;
+            if ($urandom_range(seen - 1) == 0) pick = i;
+          end
+        end
+        l2_resp_valid <= 1'b0;
+        if (pick >= 0) begin
+          l2_resp_t r;
+          l2_req_t  q;
+          q = l2_pending[pick].req;
+          r.tag = q.tag;
+          r.err = line_error(q.slot, q.line);
+          for (int w = 0; w < LINE_WORDS; w++) begin
+            r.data[WORD_W*w+:WORD_W] = word_at({q.line, 6'(4 * w)});
+          end
+          l2_resp <= r;
+          l2_resp_valid <= 1'b1;
+          l2_pending.delete(pick);
+        end
+      end
+      l2_req_ready <= $urandom_range(99) < l2_ready_pct;
+    end
+  end
+
+  // Match-side model: check records, then release their pool entries
+  typedef struct {
+    pool_release_t rel;
+    longint        due;
+  } release_item_t;
+  release_item_t releases[$];
+
+  task automatic note_free(input thread_c t);
+    if (t.marker_seen && !t.reserve_out && !t.counted_free) begin
+      t.counted_free = 1;
+      freeable[t.lane]++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accept_ready  <= 1'b0;
+      release_valid <= 1'b0;
+      releases.delete();
+    end else begin
+      release_valid <= 1'b0;
+      if (accept_valid && accept_ready) begin
+        thread_c t;
+        exp_rec_t e;
+        release_item_t ri;
+        accepts_seen++;
+        if (!by_flow.exists(int'(accept_rec.flow_id))) begin
+          fail($sformatf("record for unknown flow %0d", accept_rec.flow_id));
+        end else begin
+          t = by_flow[int'(accept_rec.flow_id)];
+          if (t.exp.size() == 0) begin
+            fail($sformatf("thread %0d sent a record after its last", t.id));
+          end else begin
+            e = t.exp.pop_front();
+            if (accept_rec.last && accept_rec.err) begin
+              if (e.fill_err) fill_err_markers++;
+              else terr_markers++;
+            end
+            if (accept_rec.accept != e.accept || accept_rec.last != e.last
+                || accept_rec.err != e.err || int'(accept_rec.seg_offset) != e.seg_offset
+                || (!e.err && (accept_rec.state != state_t'(e.state) || accept_rec.list != e.list))) begin
+              fail($sformatf(
+                   "thread %0d record a%0d l%0d e%0d off %0d state %0h, expected a%0d l%0d e%0d off %0d state %0h",
+                   t.id,
+                   accept_rec.accept,
+                   accept_rec.last,
+                   accept_rec.err,
+                   accept_rec.seg_offset,
+                   accept_rec.state,
+                   e.accept,
+                   e.last,
+                   e.err,
+                   e.seg_offset,
+                   e.state
+                   ));
+            end
+          end
+          if (accept_rec.tid.cluster != '0 || int'(accept_rec.tid.lane) != t.lane
+              || int'(accept_rec.tid.entry) != t.entry || accept_rec.ctx_idx != t.rec.ctx_idx
+              || accept_rec.flow_base != t.rec.flow_base || accept_rec.seq != t.rec.seq
+              || accept_rec.seg_id != t.rec.seg_id || accept_rec.group_mask != t.rec.group_mask
+              || accept_rec.group != t.rec.svec.group || accept_rec.gidx != t.rec.svec.gidx
+              || accept_rec.slot != t.rec.svec.slot || accept_rec.rescan != t.rec.svec.rescan) begin
+            fail($sformatf("thread %0d record carries wrong thread fields", t.id));
+          end
+          if (accept_rec.reserve) begin
+            if (t.reserve_out) fail($sformatf("thread %0d took its reserve twice", t.id));
+            t.reserve_out = 1;
+          end else begin
+            shared_out++;
+            if (shared_out > SHARED_CREDITS) fail("more shared records than shared credits");
+          end
+          if (accept_rec.last) begin
+            t.marker_seen = 1;
+            finished++;
+            if (t.fetches != (t.final_offset - 1) / WINDOW_BYTES + 1) begin
+              fail($sformatf(
+                   "thread %0d fetched %0d windows for %0d steps", t.id, t.fetches, t.final_offset
+                   ));
+            end
+            if (t.final_offset > PAGE_BYTES) page_cross_threads++;
+            foreach (t.pages[i]) free_pages.push_back(t.pages[i]);
+            note_free(t);
+          end
+          ri.rel.tid = accept_rec.tid;
+          ri.rel.reserve = accept_rec.reserve;
+          ri.rel.last = accept_rec.last;
+          ri.due = cycle + $urandom_range(release_delay);
+          releases.push_back(ri);
+        end
+      end
+
+      // Release one due entry a cycle, not always the oldest
+      begin
+        int pick;
+        pick = -1;
+        for (int i = 0; i < releases.size() && i < 4; i++) begin
+          if (releases[i].due <= cycle && (pick < 0 || $urandom_range(1) == 0)) pick = i;
+        end
+        if (pick >= 0) begin
+          thread_c t;
+          release_rec   <= releases[pick].rel;
+          release_valid <= 1'b1;
+          t = by_entry[releases[pick].rel.tid.lane][releases[pick].rel.tid.entry];
+          if (releases[pick].rel.reserve) begin
+            t.reserve_out = 0;
+            note_free(t);
+          end else begin
+            shared_out--;
+          end
+          releases.delete(pick);
+        end
+      end
+      accept_ready <= $urandom_range(99) < accept_ready_pct;
+    end
+  end
+
+  // Credit returns
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (credit_return[l]) begin
+          if (freeable[l] == 0) fail($sformatf("lane %0d returned a credit for a busy thread", l));
+          else freeable[l]--;
+          credits[l]++;
+          if (credits[l] > LANE_THREADS) fail($sformatf("lane %0d returned too many credits", l));
+        end
+      end
+    end
+  end
+
+  // Nothing valid or ready in reset, from the first reset edge on
+  logic rst_n_q;
+
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (!rst_n && !rst_n_q && cycle > 1) begin
+      if (create_ready || accept_valid || l2_req_valid || l2_resp_ready
+          || win_req_valid[0] || win_req_valid[WIN_PORTS-1] || dut.wake_ready != '0) begin
+        fail("cluster output valid or input ready in reset");
+      end
+    end
+  end
+
+  // Cycle counter and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= cycle_limit) begin
+      $display("TEST FAILED: watchdog at cycle %0d, %0d of %0d threads finished", cycle, finished,
+               thread_total);
+      $finish;
+    end
+    if (cycle % 20000 == 0 && cycle > 0) begin
+      $display("tb_cluster: cycle %0d, created %0d, finished %0d, records %0d", cycle, created,
+               finished, accepts_seen);
+    end
+  end
+
+  // Check that everything came back
+  task automatic final_checks();
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (credits[l] != LANE_THREADS) fail($sformatf("lane %0d holds %0d credits", l, credits[l]));
+      if (freeable[l] != 0) fail($sformatf("lane %0d kept %0d ended threads", l, freeable[l]));
+    end
+    foreach (by_flow[i]) begin
+      if (by_flow[i].exp.size() != 0) fail($sformatf("thread %0d missing records", i));
+    end
+    if (shared_out != 0) fail("shared credits outstanding at the end");
+  endtask
+
+  real useful;
+  int  min_useful;
+
+  task automatic expect_cover(input string name, input longint count);
+    if ($test$plusargs({"expect_", name})) begin
+      if (count == 0) fail($sformatf("expected %s never happened", name));
+    end
+    $display("tb_cluster: %s %0d", name, count);
+  endtask
+
+  task automatic run_phase();
+    creating = 1;
+    wait (created >= thread_total);
+    wait (finished >= thread_total && releases.size() == 0);
+    repeat (50) @(posedge clk);
+    creating = 0;
+  endtask
+
+  initial begin
+    cycle = 0;
+    rst_n = 1'b0;
+    create_valid = 1'b0;
+    class_wr_valid = 1'b0;
+    creating = 0;
+    batch_left = 0;
+    clear_state();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    load_classes();
+    $display("tb_cluster: class maps loaded at cycle %0d", cycle);
+
+    if (reset_at > 0) begin
+      // Reset in mid-traffic, then run a full load from a clean state
+      creating = 1;
+      wait (cycle >= reset_at);
+      creating = 0;
+      rst_n <= 1'b0;
+      repeat (4) @(posedge clk);
+      clear_state();
+      created  = 0;
+      finished = 0;
+      rst_n <= 1'b1;
+      $display("tb_cluster: reset in mid-traffic done at cycle %0d", cycle);
+    end
+
+    run_phase();
+    final_checks();
+
+    $display("tb_cluster: %0d threads, %0d records, %0d cycles", finished, accepts_seen, cycle);
+    useful = real'(useful_sum) / real'(active_cycles * NUM_LANES);
+    $display("tb_cluster: %0d cycles measured, %0.3f of issue slots used, %0.3f useful",
+             active_cycles, real'(issue_lanes_sum) / real'(active_cycles * NUM_LANES), useful);
+    if ($value$plusargs("min_useful=%d", min_useful) && useful * 1000.0 < real'(min_useful)) begin
+      fail($sformatf(
+           "useful steps %0.3f of issue slots, below %0.3f", useful, real'(min_useful) / 1000.0));
+    end
+    $display("tb_cluster: per issued lane step %0.3f lost, %0.3f missed",
+             real'(loser_sum) / real'(issue_lanes_sum), real'(miss_sum) / real'(issue_lanes_sum));
+    $display("tb_cluster: max ready wait %0d cycles", max_ready_wait);
+    expect_cover("oldest", oldest_picks);
+    expect_cover("switch", switch_outs);
+    expect_cover("mshr_full", mshr_full_cycles);
+    expect_cover("fill_err", fill_err_markers);
+    expect_cover("table_err", terr_markers);
+    expect_cover("page_cross", page_cross_threads);
+    expect_cover("same_warp", full_same_warps);
+    expect_cover("all_parked", full_parked_warps);
+    expect_cover("fetch", fetch_sum);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

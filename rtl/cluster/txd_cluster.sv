@@ -1,0 +1,433 @@
+// Scan cluster
+
+module txd_cluster
+  import txd_pkg::*;
+  import txd_cluster_pkg::*;
+#(
+    parameter int CLUSTER_ID = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic           i_create_valid,
+    output logic           o_create_ready,
+    input  thread_create_t i_create,
+    output logic           o_credit_return[NUM_LANES],
+
+    output logic    o_accept_valid,
+    input  logic    i_accept_ready,
+    output accept_t o_accept,
+
+    input logic          i_release_valid,
+    input pool_release_t i_release,
+
+    output logic      o_win_req_valid [WIN_PORTS],
+    input  logic      i_win_req_ready [WIN_PORTS],
+    output win_req_t  o_win_req       [WIN_PORTS],
+    input  logic      i_win_resp_valid[WIN_PORTS],
+    input  win_resp_t i_win_resp      [WIN_PORTS],
+
+    output logic     o_l2_req_valid,
+    input  logic     i_l2_req_ready,
+    output l2_req_t  o_l2_req,
+    input  logic     i_l2_resp_valid,
+    output logic     o_l2_resp_ready,
+    input  l2_resp_t i_l2_resp,
+
+    input logic      i_class_wr_valid,
+    input class_wr_t i_class_wr,
+
+    input logic i_l1_clear,
+    input logic i_l1_clear_slot,
+
+    input logic [ 5:0] i_warp_threshold,
+    input logic [15:0] i_oldest_bound,
+
+    output cluster_stats_t o_stats
+);
+
+  // Open the inputs one cycle after reset
+  logic enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+    end else begin
+      enable_r <= 1'b1;
+    end
+  end
+
+  // Lane signals
+  logic    [   NUM_LANES-1:0] free_valid;
+  entry_t                     free_entry        [NUM_LANES];
+  logic    [   NUM_LANES-1:0] create_fire;
+  logic    [   NUM_LANES-1:0] ready_valid;
+  logic    [   NUM_LANES-1:0] ready_more;
+  entry_t                     ready_entry       [NUM_LANES];
+  logic    [   NUM_LANES-1:0] pop;
+  logic    [   NUM_LANES-1:0] pick_valid;
+  entry_t                     pick_entry        [NUM_LANES];
+  logic    [   NUM_LANES-1:0] credit_return;
+
+  logic    [   NUM_LANES-1:0] issue_valid;
+  issue_t                     issue             [NUM_LANES];
+  logic    [   NUM_LANES-1:0] issue_last_byte;
+  logic    [   NUM_LANES-1:0] issue_window_last;
+  logic    [STATE_BITS_W-1:0] issue_state_bits  [NUM_LANES];
+
+  logic    [   NUM_LANES-1:0] result_valid;
+  result_t                    result            [NUM_LANES];
+  logic    [   NUM_LANES-1:0] wake_valid;
+  logic    [   NUM_LANES-1:0] wake_ready;
+  wake_t                      wake              [NUM_LANES];
+
+  svec_t                      s5_svec           [NUM_LANES];
+  svec_t                      wake_svec         [NUM_LANES];
+  logic    [   NUM_LANES-1:0] wake_last_byte;
+  logic    [   NUM_LANES-1:0] wake_window_last;
+  logic    [STATE_BITS_W-1:0] wake_state_bits   [NUM_LANES];
+
+  logic    [   NUM_LANES-1:0] stay;
+  logic    [   NUM_LANES-1:0] s6_valid;
+  entry_t                     s6_entry          [NUM_LANES];
+  logic    [   NUM_LANES-1:0] s5_mask;
+  logic                       switch_out;
+
+  logic    [   NUM_LANES-1:0] s5_lane_valid;
+  logic    [   NUM_LANES-1:0] s5_we;
+  svec_t                      s5_wsvec          [NUM_LANES];
+  logic    [   NUM_LANES-1:0] s5_to_ready;
+  logic    [   NUM_LANES-1:0] s5_to_parked;
+  logic    [   NUM_LANES-1:0] s5_to_fetch;
+  logic    [   NUM_LANES-1:0] s5_to_ending;
+  logic    [   NUM_LANES-1:0] s5_reserve_set;
+  logic    [   NUM_LANES-1:0] s5_marker;
+  logic    [   NUM_LANES-1:0] s5_push;
+  accept_t                    s5_rec            [NUM_LANES];
+  logic    [   NUM_LANES-1:0] s5_shared_use;
+  logic    [   NUM_LANES-1:0] s5_credit_lost;
+
+  logic    [   NUM_LANES-1:0] wake_fire;
+  svec_t                      wake_wsvec        [NUM_LANES];
+  logic    [   NUM_LANES-1:0] wake_to_fetch;
+  logic    [   NUM_LANES-1:0] wake_to_ending;
+  logic    [   NUM_LANES-1:0] wake_reserve_set;
+  logic    [   NUM_LANES-1:0] wake_marker;
+  logic    [   NUM_LANES-1:0] wake_push;
+  accept_t                    wake_rec          [NUM_LANES];
+  logic    [   NUM_LANES-1:0] wake_shared_use;
+
+  logic    [LANE_THREADS-1:0] reserve_busy      [NUM_LANES];
+  logic    [LANE_THREADS-1:0] parked            [NUM_LANES];
+  logic                       shared_ok;
+  logic    [             2:0] queue_free        [NUM_LANES];
+  logic    [   NUM_LANES-1:0] release_valid;
+  entry_t                     release_entry;
+  logic    [   NUM_LANES-1:0] marker_sent;
+  entry_t                     marker_entry;
+
+  logic    [   NUM_LANES-1:0] fetch_valid;
+  entry_t                     fetch_entry       [NUM_LANES];
+  page_t                      fetch_cur_page    [NUM_LANES];
+  page_t                      fetch_next_page   [NUM_LANES];
+  logic    [             7:0] fetch_offset      [NUM_LANES];
+  logic    [   NUM_LANES-1:0] fetch_taken;
+  logic    [   NUM_LANES-1:0] win_valid;
+  entry_t                     win_entry         [NUM_LANES];
+  logic    [    WINDOW_W-1:0] win_data          [NUM_LANES];
+  page_t                      win_next_link     [NUM_LANES];
+  logic                       fetch_stat;
+
+  logic    [   WIN_PORTS-1:0] win_req_valid;
+  logic    [   WIN_PORTS-1:0] win_req_ready;
+  logic    [   WIN_PORTS-1:0] win_resp_valid;
+
+  logic    [             7:0] stat_losers;
+  logic    [             7:0] stat_misses;
+  logic                       stat_mshr_full;
+
+  // Accept a creation when its lane has a free entry
+  assign o_create_ready = enable_r && free_valid[i_create.lane];
+
+  always_comb begin
+    create_fire = '0;
+    create_fire[i_create.lane] = i_create_valid && o_create_ready;
+  end
+
+  // Lanes
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    txd_lane_queue u_queue (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .o_free_valid      (free_valid[l]),
+        .o_free_entry      (free_entry[l]),
+        .i_create_valid    (create_fire[l]),
+        .o_ready_valid     (ready_valid[l]),
+        .o_ready_more      (ready_more[l]),
+        .o_ready_entry     (ready_entry[l]),
+        .i_pop             (pop[l]),
+        .i_s5_valid        (s5_lane_valid[l]),
+        .i_s5_entry        (result[l].entry),
+        .i_s5_to_ready     (s5_to_ready[l]),
+        .i_s5_to_parked    (s5_to_parked[l]),
+        .i_s5_to_fetch     (s5_to_fetch[l]),
+        .i_s5_to_ending    (s5_to_ending[l]),
+        .i_s5_reserve_set  (s5_reserve_set[l]),
+        .i_s5_marker       (s5_marker[l]),
+        .i_s6_valid        (s6_valid[l]),
+        .i_s6_entry        (s6_entry[l]),
+        .i_wake_fire       (wake_fire[l]),
+        .i_wake_entry      (wake[l].entry),
+        .i_wake_to_fetch   (wake_to_fetch[l]),
+        .i_wake_to_ending  (wake_to_ending[l]),
+        .i_wake_reserve_set(wake_reserve_set[l]),
+        .i_wake_marker     (wake_marker[l]),
+        .o_fetch_valid     (fetch_valid[l]),
+        .o_fetch_entry     (fetch_entry[l]),
+        .i_fetch_taken     (fetch_taken[l]),
+        .i_win_valid       (win_valid[l]),
+        .i_win_entry       (win_entry[l]),
+        .i_release_valid   (release_valid[l]),
+        .i_release_entry   (release_entry),
+        .i_marker_sent     (marker_sent[l]),
+        .i_marker_entry    (marker_entry),
+        .o_reserve_busy    (reserve_busy[l]),
+        .o_parked          (parked[l]),
+        .o_credit_return   (credit_return[l])
+    );
+
+    txd_opcoll u_opcoll (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_create_valid     (create_fire[l]),
+        .i_create_entry     (free_entry[l]),
+        .i_create           (i_create),
+        .i_class_wr_valid   (i_class_wr_valid),
+        .i_class_wr         (i_class_wr),
+        .i_pick_valid       (pick_valid[l]),
+        .i_pick_entry       (pick_entry[l]),
+        .o_issue_valid      (issue_valid[l]),
+        .o_issue            (issue[l]),
+        .o_issue_last_byte  (issue_last_byte[l]),
+        .o_issue_window_last(issue_window_last[l]),
+        .o_issue_state_bits (issue_state_bits[l]),
+        .i_s5_entry         (result[l].entry),
+        .o_s5_svec          (s5_svec[l]),
+        .i_s5_we            (s5_we[l]),
+        .i_s5_wsvec         (s5_wsvec[l]),
+        .i_wake_entry       (wake[l].entry),
+        .o_wake_svec        (wake_svec[l]),
+        .o_wake_last_byte   (wake_last_byte[l]),
+        .o_wake_window_last (wake_window_last[l]),
+        .o_wake_state_bits  (wake_state_bits[l]),
+        .i_wake_we          (wake_fire[l]),
+        .i_wake_wsvec       (wake_wsvec[l]),
+        .i_fetch_entry      (fetch_entry[l]),
+        .o_fetch_cur_page   (fetch_cur_page[l]),
+        .o_fetch_next_page  (fetch_next_page[l]),
+        .o_fetch_offset     (fetch_offset[l]),
+        .i_win_valid        (win_valid[l]),
+        .i_win_entry        (win_entry[l]),
+        .i_win_data         (win_data[l]),
+        .i_win_next_link    (win_next_link[l])
+    );
+
+    txd_writeback u_writeback (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_enable           (enable_r),
+        .i_issue_valid      (issue_valid[l]),
+        .i_issue_last_byte  (issue_last_byte[l]),
+        .i_issue_window_last(issue_window_last[l]),
+        .i_issue_state_bits (issue_state_bits[l]),
+        .i_result_valid     (result_valid[l]),
+        .i_result           (result[l]),
+        .i_s5_svec          (s5_svec[l]),
+        .o_stay             (stay[l]),
+        .i_switch_out       (switch_out),
+        .o_s6_valid         (s6_valid[l]),
+        .o_s6_entry         (s6_entry[l]),
+        .i_wake_valid       (wake_valid[l]),
+        .o_wake_ready       (wake_ready[l]),
+        .i_wake             (wake[l]),
+        .i_wake_svec        (wake_svec[l]),
+        .i_wake_last_byte   (wake_last_byte[l]),
+        .i_wake_window_last (wake_window_last[l]),
+        .i_wake_state_bits  (wake_state_bits[l]),
+        .i_reserve_busy     (reserve_busy[l]),
+        .i_shared_ok        (shared_ok),
+        .i_queue_free       (queue_free[l]),
+        .o_s5_valid         (s5_lane_valid[l]),
+        .o_s5_we            (s5_we[l]),
+        .o_s5_wsvec         (s5_wsvec[l]),
+        .o_s5_to_ready      (s5_to_ready[l]),
+        .o_s5_to_parked     (s5_to_parked[l]),
+        .o_s5_to_fetch      (s5_to_fetch[l]),
+        .o_s5_to_ending     (s5_to_ending[l]),
+        .o_s5_reserve_set   (s5_reserve_set[l]),
+        .o_s5_marker        (s5_marker[l]),
+        .o_s5_push          (s5_push[l]),
+        .o_s5_rec           (s5_rec[l]),
+        .o_s5_shared_use    (s5_shared_use[l]),
+        .o_s5_credit_lost   (s5_credit_lost[l]),
+        .o_wake_fire        (wake_fire[l]),
+        .o_wake_wsvec       (wake_wsvec[l]),
+        .o_wake_to_fetch    (wake_to_fetch[l]),
+        .o_wake_to_ending   (wake_to_ending[l]),
+        .o_wake_reserve_set (wake_reserve_set[l]),
+        .o_wake_marker      (wake_marker[l]),
+        .o_wake_push        (wake_push[l]),
+        .o_wake_rec         (wake_rec[l]),
+        .o_wake_shared_use  (wake_shared_use[l])
+    );
+
+    assign o_credit_return[l] = credit_return[l];
+  end
+
+  // Warp slots
+  txd_warp_sched u_sched (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_warp_threshold  (i_warp_threshold),
+      .i_oldest_bound    (i_oldest_bound),
+      .i_lane_ready      (ready_valid),
+      .i_lane_ready_more (ready_more),
+      .i_lane_ready_entry(ready_entry),
+      .o_pop             (pop),
+      .o_pick_valid      (pick_valid),
+      .o_pick_entry      (pick_entry),
+      .i_stay            (stay),
+      .o_s5_mask         (s5_mask),
+      .o_switch_out      (switch_out)
+  );
+
+  // Transition pipeline, L1 and miss handling
+  txd_xpipe #(
+      .CLUSTER_ID(CLUSTER_ID)
+  ) u_xpipe (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_issue_valid   (issue_valid),
+      .i_issue         (issue),
+      .o_result_valid  (result_valid),
+      .o_result        (result),
+      .o_wake_valid    (wake_valid),
+      .i_wake_ready    (wake_ready),
+      .o_wake          (wake),
+      .o_l2_req_valid  (o_l2_req_valid),
+      .i_l2_req_ready  (i_l2_req_ready),
+      .o_l2_req        (o_l2_req),
+      .i_l2_resp_valid (i_l2_resp_valid),
+      .o_l2_resp_ready (o_l2_resp_ready),
+      .i_l2_resp       (i_l2_resp),
+      .i_l1_clear      (i_l1_clear),
+      .i_l1_clear_slot (i_l1_clear_slot),
+      .o_stat_losers   (stat_losers),
+      .o_stat_misses   (stat_misses),
+      .o_stat_mshr_full(stat_mshr_full)
+  );
+
+  // Window fetch
+  for (genvar p = 0; p < WIN_PORTS; p++) begin : g_win_port
+    assign o_win_req_valid[p] = win_req_valid[p];
+    assign win_req_ready[p]   = i_win_req_ready[p];
+    assign win_resp_valid[p]  = i_win_resp_valid[p];
+  end
+
+  txd_win_fetch u_win_fetch (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_fetch_valid    (fetch_valid),
+      .i_fetch_entry    (fetch_entry),
+      .i_fetch_cur_page (fetch_cur_page),
+      .i_fetch_next_page(fetch_next_page),
+      .i_fetch_offset   (fetch_offset),
+      .o_fetch_taken    (fetch_taken),
+      .o_win_req_valid  (win_req_valid),
+      .i_win_req_ready  (win_req_ready),
+      .o_win_req        (o_win_req),
+      .i_win_resp_valid (win_resp_valid),
+      .i_win_resp       (i_win_resp),
+      .o_win_valid      (win_valid),
+      .o_win_entry      (win_entry),
+      .o_win_data       (win_data),
+      .o_win_next_link  (win_next_link),
+      .o_fetch_stat     (fetch_stat)
+  );
+
+  // Accept records
+  txd_accept_out #(
+      .CLUSTER_ID(CLUSTER_ID)
+  ) u_accept_out (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_create_valid   (i_create_valid && o_create_ready),
+      .i_create_lane    (i_create.lane),
+      .i_create_entry   (free_entry[i_create.lane]),
+      .i_create         (i_create),
+      .i_s5_push        (s5_push),
+      .i_s5_rec         (s5_rec),
+      .i_s5_shared_use  (s5_shared_use),
+      .i_wake_push      (wake_push),
+      .i_wake_rec       (wake_rec),
+      .i_wake_shared_use(wake_shared_use),
+      .o_queue_free     (queue_free),
+      .o_shared_ok      (shared_ok),
+      .i_release_valid  (i_release_valid),
+      .i_release        (i_release),
+      .o_release_valid  (release_valid),
+      .o_release_entry  (release_entry),
+      .o_marker_sent    (marker_sent),
+      .o_marker_entry   (marker_entry),
+      .o_accept_valid   (o_accept_valid),
+      .i_accept_ready   (i_accept_ready),
+      .o_accept         (o_accept)
+  );
+
+  // Statistics
+  logic [7:0] losers_sum;
+  assign losers_sum = stat_losers + 8'($countones(s5_credit_lost));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stats <= '0;
+    end else begin
+      o_stats.issue_lanes  <= 8'($countones(issue_valid));
+      o_stats.useful_steps <= 8'($countones(s5_we)) + 8'($countones(wake_fire));
+      o_stats.losers       <= losers_sum;
+      o_stats.misses       <= stat_misses;
+      o_stats.mshr_full    <= stat_mshr_full;
+      o_stats.window_fetch <= fetch_stat;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_create_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_create_valid && enable_r |-> free_valid[i_create.lane])
+  else $error("txd_cluster: creation for a lane without a free entry");
+  a_create_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_create_valid && !o_create_ready |=> i_create_valid && $stable(
+      i_create
+  ))
+  else $error("txd_cluster: creation changed while waiting");
+  a_create_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_create_valid |-> i_create.len != '0)
+  else $error("txd_cluster: thread created for an empty segment");
+  a_result_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid == s5_mask)
+  else $error("txd_cluster: results differ from the issued warp");
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_check
+    a_wake_for_parked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wake_valid[l] |-> parked[l][wake[l].entry])
+    else $error("txd_cluster: lane %0d wake for an entry that is not parked", l);
+    a_result_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        result_valid[l] && wake_valid[l] |-> result[l].entry != wake[l].entry)
+    else $error("txd_cluster: lane %0d result and wake for one entry", l);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,301 @@
+// Lane thread queue
+
+module txd_lane_queue
+  import txd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    output logic   o_free_valid,
+    output entry_t o_free_entry,
+    input  logic   i_create_valid,
+
+    output logic   o_ready_valid,
+    output logic   o_ready_more,
+    output entry_t o_ready_entry,
+    input  logic   i_pop,
+
+    input logic   i_s5_valid,
+    input entry_t i_s5_entry,
+    input logic   i_s5_to_ready,
+    input logic   i_s5_to_parked,
+    input logic   i_s5_to_fetch,
+    input logic   i_s5_to_ending,
+    input logic   i_s5_reserve_set,
+    input logic   i_s5_marker,
+
+    input logic   i_s6_valid,
+    input entry_t i_s6_entry,
+
+    input logic   i_wake_fire,
+    input entry_t i_wake_entry,
+    input logic   i_wake_to_fetch,
+    input logic   i_wake_to_ending,
+    input logic   i_wake_reserve_set,
+    input logic   i_wake_marker,
+
+    output logic   o_fetch_valid,
+    output entry_t o_fetch_entry,
+    input  logic   i_fetch_taken,
+    input  logic   i_win_valid,
+    input  entry_t i_win_entry,
+
+    input logic   i_release_valid,
+    input entry_t i_release_entry,
+    input logic   i_marker_sent,
+    input entry_t i_marker_entry,
+
+    output logic [LANE_THREADS-1:0] o_reserve_busy,
+    output logic [LANE_THREADS-1:0] o_parked,
+    output logic                    o_credit_return
+);
+
+  typedef enum logic [2:0] {
+    T_FREE   = 3'd0,
+    T_READY  = 3'd1,
+    T_ACTIVE = 3'd2,
+    T_PARKED = 3'd3,
+    T_FETCH  = 3'd4,
+    T_REFILL = 3'd5,
+    T_ENDING = 3'd6
+  } thread_state_e;
+
+  thread_state_e                    state_r            [LANE_THREADS];
+  thread_state_e                    state_nxt          [LANE_THREADS];
+  logic          [LANE_THREADS-1:0] reserve_busy_r;
+  logic          [LANE_THREADS-1:0] marker_pend_r;
+
+  logic          [LANE_THREADS-1:0] free_bits;
+  logic          [LANE_THREADS-1:0] ready_bits;
+  logic          [LANE_THREADS-1:0] fetch_bits;
+  logic          [LANE_THREADS-1:0] done_bits;
+  logic          [LANE_THREADS-1:0] ready_grant;
+  logic          [LANE_THREADS-1:0] fetch_req;
+  // The fetch arbiter's one-hot grant is not needed beside its index
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [LANE_THREADS-1:0] fetch_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  entry_t                           fetch_pick;
+  logic                             fetch_pick_valid;
+  logic                             fetch_load;
+  logic                             fetch_cand_valid_r;
+  entry_t                           fetch_cand_r;
+  logic                             done_valid;
+  entry_t                           done_entry;
+
+  // Decode the entry states
+  always_comb begin
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      free_bits[e]  = state_r[e] == T_FREE;
+      ready_bits[e] = state_r[e] == T_READY;
+      fetch_bits[e] = state_r[e] == T_FETCH;
+      done_bits[e]  = (state_r[e] == T_ENDING) && !reserve_busy_r[e] && !marker_pend_r[e];
+      o_parked[e]   = state_r[e] == T_PARKED;
+    end
+  end
+
+  // Pick the lowest free entry for creation
+  always_comb begin
+    o_free_valid = |free_bits;
+    o_free_entry = '0;
+    for (int e = LANE_THREADS - 1; e >= 0; e--) begin
+      if (free_bits[e]) o_free_entry = ENTRY_W'(e);
+    end
+  end
+
+  // Pick the lowest ended entry to free
+  always_comb begin
+    done_valid = |done_bits;
+    done_entry = '0;
+    for (int e = LANE_THREADS - 1; e >= 0; e--) begin
+      if (done_bits[e]) done_entry = ENTRY_W'(e);
+    end
+  end
+
+  // Serve ready threads in rotation
+  txd_rr_arb #(
+      .N(LANE_THREADS)
+  ) u_ready_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ready_bits),
+      .i_advance  (i_pop),
+      .o_grant    (ready_grant),
+      .o_grant_idx(o_ready_entry),
+      .o_valid    (o_ready_valid)
+  );
+
+  // Hold the next window fetch in a register, so that the fetch ports
+  // arbitrate between lanes on flops
+  always_comb begin
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      fetch_req[e] = fetch_bits[e] && !(fetch_cand_valid_r && fetch_cand_r == ENTRY_W'(e));
+    end
+  end
+
+  assign fetch_load = !fetch_cand_valid_r || i_fetch_taken;
+
+  txd_rr_arb #(
+      .N(LANE_THREADS)
+  ) u_fetch_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (fetch_req),
+      .i_advance  (fetch_load),
+      .o_grant    (fetch_grant),
+      .o_grant_idx(fetch_pick),
+      .o_valid    (fetch_pick_valid)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_cand_valid_r <= 1'b0;
+    end else if (fetch_load) begin
+      fetch_cand_valid_r <= fetch_pick_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_load) begin
+      fetch_cand_r <= fetch_pick;
+    end
+  end
+
+  assign o_fetch_valid = fetch_cand_valid_r;
+  assign o_fetch_entry = fetch_cand_r;
+
+  // Tell whether a thread stays ready after a pop
+  assign o_ready_more  = |(ready_bits & ~ready_grant);
+
+  // Next entry states
+  always_comb begin
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      state_nxt[e] = state_r[e];
+      if (i_create_valid && o_free_entry == ENTRY_W'(e)) begin
+        state_nxt[e] = T_FETCH;
+      end
+      if (i_pop && ready_grant[e]) begin
+        state_nxt[e] = T_ACTIVE;
+      end
+      if (i_s5_valid && i_s5_entry == ENTRY_W'(e)) begin
+        if (i_s5_to_ready) state_nxt[e] = T_READY;
+        if (i_s5_to_parked) state_nxt[e] = T_PARKED;
+        if (i_s5_to_fetch) state_nxt[e] = T_FETCH;
+        if (i_s5_to_ending) state_nxt[e] = T_ENDING;
+      end
+      if (i_s6_valid && i_s6_entry == ENTRY_W'(e)) begin
+        state_nxt[e] = T_READY;
+      end
+      if (i_wake_fire && i_wake_entry == ENTRY_W'(e)) begin
+        state_nxt[e] = T_READY;
+        if (i_wake_to_fetch) state_nxt[e] = T_FETCH;
+        if (i_wake_to_ending) state_nxt[e] = T_ENDING;
+      end
+      if (i_fetch_taken && fetch_cand_r == ENTRY_W'(e)) begin
+        state_nxt[e] = T_REFILL;
+      end
+      if (i_win_valid && i_win_entry == ENTRY_W'(e)) begin
+        state_nxt[e] = T_READY;
+      end
+      if (done_valid && done_entry == ENTRY_W'(e)) begin
+        state_nxt[e] = T_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < LANE_THREADS; e++) begin
+        state_r[e] <= T_FREE;
+      end
+      reserve_busy_r <= '0;
+      marker_pend_r  <= '0;
+    end else begin
+      state_r <= state_nxt;
+      for (int e = 0; e < LANE_THREADS; e++) begin
+        if (i_release_valid && i_release_entry == ENTRY_W'(e)) begin
+          reserve_busy_r[e] <= 1'b0;
+        end
+        if ((i_s5_valid && i_s5_reserve_set && i_s5_entry == ENTRY_W'(e))
+            || (i_wake_fire && i_wake_reserve_set && i_wake_entry == ENTRY_W'(e))) begin
+          reserve_busy_r[e] <= 1'b1;
+        end
+        if (i_marker_sent && i_marker_entry == ENTRY_W'(e)) begin
+          marker_pend_r[e] <= 1'b0;
+        end
+        if ((i_s5_valid && i_s5_marker && i_s5_entry == ENTRY_W'(e))
+            || (i_wake_fire && i_wake_marker && i_wake_entry == ENTRY_W'(e))) begin
+          marker_pend_r[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_reserve_busy  = reserve_busy_r;
+  assign o_credit_return = done_valid;
+
+`ifndef SYNTHESIS
+  for (genvar e = 0; e < LANE_THREADS; e++) begin : g_check
+    a_state_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[e] <= T_ENDING)
+    else $error("txd_lane_queue: entry %0d in an illegal state", e);
+    a_free_clean :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[e] == T_FREE |-> !reserve_busy_r[e] && !marker_pend_r[e])
+    else $error("txd_lane_queue: free entry %0d holds a pool entry or marker", e);
+    a_marker_ending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        marker_pend_r[e] |-> state_r[e] == T_ENDING)
+    else $error("txd_lane_queue: marker of entry %0d pending outside ending", e);
+    a_release_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_release_valid && i_release_entry == ENTRY_W'(e) |-> reserve_busy_r[e])
+    else $error("txd_lane_queue: release of entry %0d without a reserve", e);
+  end
+
+  a_create_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_create_valid |-> o_free_valid)
+  else $error("txd_lane_queue: creation without a free entry");
+  a_pop_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_ready_valid)
+  else $error("txd_lane_queue: pop of an empty ready queue");
+  a_s5_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s5_valid |-> state_r[i_s5_entry] == T_ACTIVE)
+  else $error("txd_lane_queue: result for an entry that is not active");
+  a_s5_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s5_valid |-> $onehot0(
+      {i_s5_to_ready, i_s5_to_parked, i_s5_to_fetch, i_s5_to_ending}
+  ))
+  else $error("txd_lane_queue: write-back names two targets");
+  a_s6_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s6_valid |-> state_r[i_s6_entry] == T_ACTIVE)
+  else $error("txd_lane_queue: switched entry is not active");
+  a_s5_s6_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s5_valid && i_s6_valid |-> i_s5_entry != i_s6_entry)
+  else $error("txd_lane_queue: write-back and switch name one entry");
+  a_wake_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wake_fire |-> state_r[i_wake_entry] == T_PARKED)
+  else $error("txd_lane_queue: wake for an entry that is not parked");
+  a_fetch_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_cand_valid_r |-> state_r[fetch_cand_r] == T_FETCH)
+  else $error("txd_lane_queue: window fetch held for an entry that does not fetch");
+  a_win_refill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_win_valid |-> state_r[i_win_entry] == T_REFILL)
+  else $error("txd_lane_queue: window for an entry that is not refilling");
+  a_reserve_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s5_valid && i_s5_reserve_set |-> !reserve_busy_r[i_s5_entry])
+  else $error("txd_lane_queue: second reserve taken");
+  a_wake_reserve_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wake_fire && i_wake_reserve_set |-> !reserve_busy_r[i_wake_entry])
+  else $error("txd_lane_queue: second reserve taken at a wake");
+`endif
+
+endmodule
