@@ -8,7 +8,7 @@ Clock and reset
 
 The block runs on one clock, ``i_clk``, at 400 MHz. The reset ``i_rst_n`` is synchronous and active low. There is no other clock or reset.
 
-Reset clears all control state. RAM contents are not cleared, so the valid bits of the pending-flow table, the context cache and the L2 tags are swept after reset. While ``i_rst_n`` is low and until the sweep has finished, no port accepts a transfer: TREADY, AWREADY, WREADY, ARREADY, RREADY and BREADY are low, and no output valid is asserted. The block is ready at most 2,200 cycles after ``i_rst_n`` goes high, and ``STATUS.ready`` reads 1 from then on. The AXI4-Lite port accepts its first transfer in the cycle the block becomes ready.
+Reset clears all control state. RAM contents are not cleared, so the valid bits of the pending-flow table, the context cache and the L2 tags are swept after reset. From the first rising edge of ``i_clk`` with ``i_rst_n`` low until the sweep has finished, no port accepts a transfer: TREADY, AWREADY, WREADY, ARREADY, RREADY and BREADY are low, and no output valid is asserted. The block is ready at most 2,200 cycles after ``i_rst_n`` goes high, and ``STATUS.ready`` reads 1 from then on. The AXI4-Lite port accepts its first transfer in the cycle the block becomes ready.
 
 The packet input stays closed (TREADY low) after the block is ready, until the first COMMIT has completed. The first COMMIT after a reset also clears the flow context array in DRAM, because a reset does not clear DRAM and a context left valid from before the reset would otherwise be resumed with the wrong rule set.
 
@@ -121,10 +121,10 @@ One AXI4-Stream packet is one segment of one flow. A flow is a TCP connection as
 TKEEP must be contiguous from bit 0, and only the last beat may be partial. The following packets are still accepted and released in their flow's order:
 
 * A zero-length packet is one beat with TKEEP all zero and TLAST. It is a legal segment of length 0. It takes its place in the flow's order, applies its flow_start and flow_end, runs no scan and is released as one beat with TKEEP zero. It is counted in CNT_ZERO_LEN. Use it to end a flow that closes without payload.
-* A malformed packet has a beat whose TKEEP is not contiguous from bit 0, or a partial beat before TLAST. The bytes of each beat up to its highest set TKEEP bit are kept as received. The packet is not scanned, applies its flow flags, and is released with the malformed flag. It is counted in CNT_MALFORMED and raises INT_MALFORMED.
+* A malformed packet has a beat whose TKEEP is not contiguous from bit 0, or a partial beat before TLAST. The bytes of each beat up to its highest set TKEEP bit are kept as received, holes included. The packet is not scanned, applies its flow flags, advances the flow's byte offset by its kept length, and is released with the malformed flag. It is counted in CNT_MALFORMED and raises INT_MALFORMED.
 * An oversize packet has more than 65,535 bytes. The first 65,535 bytes are kept and scanned, the rest are discarded, and the packet is released with the truncated flag. It is counted in CNT_OVERSIZE.
 
-The service class of a flow is taken from the segment that started it. Later segments' svc fields are ignored.
+The service class of a flow is taken from the segment that started it. Later segments' svc fields are ignored. Every segment advances its flow's byte offset by its kept length, whether it is scanned or not, except a segment released unscanned because its context set is held by write errors.
 
 Packet output
 -------------
@@ -211,7 +211,7 @@ The following orders hold, and no other order is promised.
 
 * Segments of one flow are scanned one at a time in arrival order, and released in arrival order. A flow's next segment never starts before every group of the previous one has finished.
 * Events of one flow leave in nondecreasing (segment, seg_offset) order. Among events with the same key, the group that comes first in the flow's profile entry leaves first, and the rule IDs of one accepting state leave in the order of its match list.
-* Every event of a segment leaves before that segment's packet is released. The two outputs are independent streams, so an event may leave after later packets of other flows.
+* Every event of a segment leaves no later than the first beat of that segment's packet. The two outputs are independent streams, so an event may leave after later packets of other flows.
 * Events and packets of different flows have no order between them.
 
 Each group's DFA state at the end of a segment is its start state for the flow's next segment, so a match can straddle segments.
@@ -516,13 +516,13 @@ A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 
    * - 0
      - Segments accepted
    * - 1
-     - Bytes accepted
+     - Bytes accepted: per beat, up to the highest set TKEEP bit, discarded oversize bytes included
    * - 2
      - Segments released
    * - 3
      - Events sent
    * - 4
-     - Useful lane steps
+     - Useful lane steps: steps that completed without an error
    * - 5
      - Lanes issued
    * - 6
@@ -536,9 +536,9 @@ A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 
    * - 10
      - Cycles with TVALID high and TREADY low
    * - 11
-     - Table read errors
+     - Table read errors: steps ended by a read error, and accepts whose match record or list could not be read
    * - 12
-     - Table errors
+     - Table errors: steps ended by a next state beyond the state bits
    * - 13
      - Context read errors
    * - 14
@@ -593,9 +593,9 @@ Errors
    * - AXI read error on a match record or list
      - One event with rule 0xFFFF, and the verdict has err. CNT[11], table_read_err
    * - AXI read error on a context
-     - The flow restarts on the active slot at its start states, and the verdict has err. ERR_FLOW latches the flow ID because the flow's earlier slot is unknown. CNT[13], ctx_read_err
+     - The flow restarts on the active slot at its start states, with the service class of the arriving segment and a flow offset of 0, and the verdict has err. It is not counted as a segment that found no valid context. ERR_FLOW latches the flow ID because the flow's earlier slot is unknown. CNT[13], ctx_read_err
    * - AXI write error on a context
-     - The context stays in the cache, with its error flag, until the flow ends. CNT[14], ctx_write_err
+     - The context stays in the cache, with its error flag, until the flow ends. Every segment of the flow that starts after the error has err in its verdict. CNT[14], ctx_write_err
    * - Every way of a context set held by write errors
      - A segment that needs a context in that set is released unscanned, in order, with err
    * - AXI read error during the class-map load

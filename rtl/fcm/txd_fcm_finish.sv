@@ -1,0 +1,213 @@
+// Thread completion and segment finish
+
+module txd_fcm_finish
+  import txd_pkg::*;
+  import txd_fcm_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic         i_done_valid,
+    output logic         o_done_ready,
+    input  thread_done_t i_done,
+    input  logic         i_info_valid,
+    input  ctx_idx_t     i_info_idx,
+    input  seg_info_t    i_info,
+    input  gmask_t       i_info_mask,
+    input  logic         i_fin_valid,
+    output logic         o_fin_ready,
+    input  fin_t         i_fin,
+    output logic         o_save_valid,
+    output ctx_idx_t     o_save_idx,
+    output gidx_t        o_save_gidx,
+    output state_t       o_save_state,
+    output logic         o_end_valid,
+    output ctx_idx_t     o_close_idx,
+    output logic         o_idle_valid,
+    output logic         o_unbind_valid,
+    output logic         o_unbind_slot,
+    output logic         o_finish_valid,
+    input  logic         i_finish_ready,
+    output seg_finish_t  o_finish,
+    input  group_desc_t  i_group_desc  [NUM_VSLOTS][NUM_GROUPS]
+);
+
+  localparam int DONE_FIN_DEPTH = 4;
+  localparam int DONE_FIN_LEVEL_W = $clog2(DONE_FIN_DEPTH + 1);
+
+  logic run_r;
+  gmask_t [CTX_ENTRIES-1:0] pend_r;
+  logic d1_valid_r;
+  // Saving a state needs neither the sequence nor the end offset of the completion
+  /* verilator lint_off UNUSEDSIGNAL */
+  thread_done_t d1_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  seg_info_t d1_info;
+  gmask_t d1_left;
+  state_t d1_start_state;
+  logic d1_last;
+  fin_t d1_fin;
+  logic dfin_valid;
+  logic dfin_in_ready;
+  fin_t dfin;
+  logic [DONE_FIN_LEVEL_W-1:0] dfin_level;
+  logic prefer_fin_r;
+  logic pick_done;
+  logic pick_fin;
+  fin_t pick;
+  logic out_valid_r;
+  seg_finish_t out_r;
+  logic out_load;
+
+  // Accept completions while the finish queue has room
+  assign o_done_ready = run_r && (32'(dfin_level) + 32'(d1_valid_r)) < DONE_FIN_DEPTH;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+      d1_valid_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+      d1_valid_r <= i_done_valid && o_done_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_done_valid && o_done_ready) begin
+      d1_r <= i_done;
+    end
+  end
+
+  // Segment facts, written at segment start
+  txd_ram_1r1w #(
+      .WIDTH($bits(seg_info_t)),
+      .DEPTH(CTX_ENTRIES)
+  ) u_info_ram (
+      .i_clk  (i_clk),
+      .i_we   (i_info_valid),
+      .i_waddr(i_info_idx),
+      .i_wdata(i_info),
+      .i_re   (i_done_valid && o_done_ready),
+      .i_raddr(i_done.ctx_idx),
+      .o_rdata(d1_info)
+  );
+
+  // Save the group state, the start state after an error
+  assign d1_start_state = i_group_desc[d1_info.slot][d1_info.groups[d1_r.gidx]].start_state;
+  assign o_save_valid = d1_valid_r;
+  assign o_save_idx = d1_r.ctx_idx;
+  assign o_save_gidx = d1_r.gidx;
+  assign o_save_state = d1_r.err ? d1_start_state : d1_r.state;
+
+  // Mark the group done and finish the segment with its last group
+  assign d1_left = pend_r[d1_r.ctx_idx] & ~(gmask_t'(1) << d1_r.gidx);
+  assign d1_last = d1_valid_r && d1_left == '0;
+  assign d1_fin.flow_id = d1_r.flow_id;
+  assign d1_fin.seg_id = d1_r.seg_id;
+  assign d1_fin.ctx_idx = d1_r.ctx_idx;
+  assign d1_fin.flow_end = d1_info.flow_end;
+  assign d1_fin.slot = d1_info.slot;
+  assign d1_fin.holds_ctx = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < CTX_ENTRIES; i++) begin
+        pend_r[i] <= '0;
+      end
+    end else begin
+      if (d1_valid_r) begin
+        pend_r[d1_r.ctx_idx] <= d1_left;
+      end
+      if (i_info_valid) begin
+        pend_r[i_info_idx] <= i_info_mask;
+      end
+    end
+  end
+
+  txd_fifo #(
+      .WIDTH($bits(fin_t)),
+      .DEPTH(DONE_FIN_DEPTH)
+  ) u_done_fin_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (d1_last),
+      .o_in_ready (dfin_in_ready),
+      .i_in_data  (d1_fin),
+      .o_out_valid(dfin_valid),
+      .i_out_ready(pick_done),
+      .o_out_data (dfin),
+      .o_level    (dfin_level)
+  );
+
+  // Alternate between completed and unscanned segments
+  assign out_load = run_r && (!out_valid_r || i_finish_ready);
+  assign pick_done = out_load && dfin_valid && (!prefer_fin_r || !i_fin_valid);
+  assign pick_fin = out_load && i_fin_valid && !pick_done;
+  assign o_fin_ready = pick_fin;
+  assign pick = pick_done ? dfin : i_fin;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      prefer_fin_r <= 1'b0;
+    end else begin
+      if (out_load) begin
+        out_valid_r <= pick_done || pick_fin;
+      end
+      if (pick_done) begin
+        prefer_fin_r <= 1'b1;
+      end else if (pick_fin) begin
+        prefer_fin_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_done || pick_fin) begin
+      out_r.flow_id <= pick.flow_id;
+      out_r.seg_id  <= pick.seg_id;
+    end
+  end
+
+  assign o_finish_valid = out_valid_r;
+  assign o_finish = out_r;
+
+  // End the flow and release the scan hold as the finish is queued
+  assign o_end_valid = (pick_done || pick_fin) && pick.flow_end;
+  assign o_close_idx = pick.ctx_idx;
+  assign o_idle_valid = (pick_done || pick_fin) && pick.holds_ctx;
+  assign o_unbind_valid = o_end_valid;
+  assign o_unbind_slot = pick.slot;
+
+`ifndef SYNTHESIS
+  a_done_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_valid && !o_done_ready |=> i_done_valid && $stable(
+      i_done
+  ))
+  else $error("txd_fcm_finish: completion changed while stalled");
+  a_fin_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fin_valid && !o_fin_ready |=> i_fin_valid && $stable(
+      i_fin
+  ))
+  else $error("txd_fcm_finish: unscanned finish changed while stalled");
+  a_finish_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_finish_valid && !i_finish_ready |=> o_finish_valid && $stable(
+      o_finish
+  ))
+  else $error("txd_fcm_finish: finish changed while stalled");
+  a_done_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d1_valid_r |-> pend_r[d1_r.ctx_idx][d1_r.gidx])
+  else $error("txd_fcm_finish: completion of a group that is not scanning");
+  a_info_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_info_valid |-> pend_r[i_info_idx] == '0 && !(d1_valid_r && d1_r.ctx_idx == i_info_idx))
+  else $error("txd_fcm_finish: segment start on a context still scanning");
+  a_dfin_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d1_last |-> dfin_in_ready)
+  else $error("txd_fcm_finish: finish queue overflow");
+`endif
+
+endmodule

@@ -1,0 +1,101 @@
+// Flow context manager records
+
+package txd_fcm_pkg;
+
+  import txd_pkg::*;
+
+  // Cache geometry
+  localparam int CTX_SETS = CTX_ENTRIES / CTX_WAYS;
+  localparam int SET_W = $clog2(CTX_SETS);
+  localparam int WAY_W = $clog2(CTX_WAYS);
+  localparam int TAG_W = FLOW_ID_W - SET_W;
+  localparam int PIN_W = 4;
+  localparam int PIN_MAX = (1 << PIN_W) - 1;
+
+  // Transfers in flight
+  localparam int CTX_MISSES = 16;
+  localparam int MISS_W = $clog2(CTX_MISSES);
+  localparam int CTX_WBS = AXI_WRITES;
+  localparam int WB_W = $clog2(CTX_WBS);
+  localparam int CLEAR_TAG_BIT = REQ_TAG_W - 1;
+
+  // Lane credits
+  localparam int TOTAL_LANES = NUM_CLUSTERS * NUM_LANES;
+  localparam int TOTAL_LANE_W = (TOTAL_LANES > 1) ? $clog2(TOTAL_LANES) : 1;
+  localparam int CREDIT_W = $clog2(LANE_THREADS + 1);
+
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [PIN_W-1:0] pin_t;
+  typedef logic [MISS_W-1:0] miss_id_t;
+  typedef logic [WB_W-1:0] wb_id_t;
+  typedef logic [FLOW_BYTES_W-1:0] flow_bytes_t;
+  typedef logic [MAX_FLOW_GROUPS-1:0][GROUP_W-1:0] group_list_t;
+  typedef state_t [MAX_FLOW_GROUPS-1:0] state_list_t;
+
+  // Context fields other than the states, which have RAMs of their own
+  typedef struct packed {
+    group_list_t groups;
+    flow_bytes_t flow_offset;
+    flow_bytes_t bound_bytes;
+    seq_t        seq;
+    logic [2:0]  group_count;
+    svc_t        svc;
+    logic        err;
+    logic        rescan;
+    logic        slot;
+  } ctx_body_t;
+
+  // Segment in the lookup stages
+  typedef struct packed {
+    seg_desc_t desc;
+    logic      pinned;
+    logic      read_err;
+    miss_id_t  miss_id;
+  } lookup_t;
+
+  // Looked-up context handed to the start stages
+  typedef struct packed {
+    seg_desc_t   desc;
+    ctx_idx_t    ctx_idx;
+    logic        live;
+    logic        read_err;
+    logic        write_err;
+    logic        set_failed;
+    ctx_body_t   body;
+    state_list_t states;
+  } ctx_hit_t;
+
+  // Context update written by the start stages
+  typedef struct packed {
+    ctx_idx_t    ctx_idx;
+    ctx_body_t   body;
+    logic        write_states;
+    state_list_t states;
+  } ctx_commit_t;
+
+  // Segment facts the completion path needs
+  typedef struct packed {
+    group_list_t groups;
+    logic        slot;
+    logic        flow_end;
+  } seg_info_t;
+
+  // Segment ready to finish
+  typedef struct packed {
+    flow_id_t flow_id;
+    seg_id_t  seg_id;
+    ctx_idx_t ctx_idx;
+    logic     flow_end;
+    logic     slot;
+    logic     holds_ctx;
+  } fin_t;
+
+  // Line holding a pair of flow contexts
+  function automatic line_addr_t ctx_line(input line_addr_t base_line,
+                                          input logic [FLOW_ID_W-2:0] pair);
+    return base_line + line_addr_t'(pair);
+  endfunction
+
+endpackage
