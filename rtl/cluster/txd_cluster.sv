@@ -386,18 +386,35 @@ module txd_cluster
 
   // Statistics
   logic [7:0] losers_sum;
+  logic [NUM_LANES-1:0] s5_good;
+  logic [NUM_LANES-1:0] wake_good;
+  logic [NUM_LANES-1:0] read_err;
+  logic [NUM_LANES-1:0] width_err;
+
   assign losers_sum = stat_losers + 8'($countones(s5_credit_lost));
+
+  // Classify each completed step
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      s5_good[l] = s5_we[l] && !s5_wsvec[l].err;
+      wake_good[l] = wake_fire[l] && !wake_wsvec[l].err;
+      read_err[l] = wake_fire[l] && wake[l].err;
+      width_err[l] = (s5_we[l] && s5_wsvec[l].err) || (wake_fire[l] && wake_wsvec[l].err && !wake[l].err);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_stats <= '0;
     end else begin
-      o_stats.issue_lanes  <= 8'($countones(issue_valid));
-      o_stats.useful_steps <= 8'($countones(s5_we)) + 8'($countones(wake_fire));
-      o_stats.losers       <= losers_sum;
-      o_stats.misses       <= stat_misses;
-      o_stats.mshr_full    <= stat_mshr_full;
-      o_stats.window_fetch <= fetch_stat;
+      o_stats.issue_lanes     <= 8'($countones(issue_valid));
+      o_stats.useful_steps    <= 8'($countones(s5_good)) + 8'($countones(wake_good));
+      o_stats.losers          <= losers_sum;
+      o_stats.misses          <= stat_misses;
+      o_stats.mshr_full       <= stat_mshr_full;
+      o_stats.window_fetch    <= fetch_stat;
+      o_stats.table_read_errs <= 8'($countones(read_err));
+      o_stats.table_errs      <= 8'($countones(width_err));
     end
   end
 

@@ -101,9 +101,7 @@ module txd_warp_sched
 
   assign form_go = (|empty_bits) && (|i_lane_ready)
       && ((int'(lanes_ready_count_r) >= int'(i_warp_threshold))
-      || ($onehot0(
-      ready_bits
-  ) && (|flight_bits)) || (!(|ready_bits) && (lanes_ready_count_r <= lanes_ready_count_q)));
+      || (((ready_bits & (ready_bits - 1'b1)) == '0) && (|flight_bits)) || (!(|ready_bits) && (lanes_ready_count_r <= lanes_ready_count_q)));
   assign o_pop = form_go ? i_lane_ready : '0;
 
   always_ff @(posedge i_clk) begin

@@ -32,21 +32,19 @@ module txd_counters
   assign o_counters = count_r;
 
 `ifndef SYNTHESIS
-  // Counters move by exactly the increment seen two cycles before
+  // Counters move by exactly the registered increment
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_check
     cnt_t     count;
-    cnt_inc_t source;
-    assign count  = count_r[i];
-    assign source = i_inc[i];
+    cnt_inc_t step;
+    assign count = count_r[i];
+    assign step  = inc_r[i];
     a_count_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_rst_n
-    ) && $past(
-        i_rst_n, 2
     ) |-> count == $past(
         count
     ) + cnt_t'($past(
-        source, 2
+        step
     )))
     else $error("txd_counters: counter %0d skipped", i);
   end

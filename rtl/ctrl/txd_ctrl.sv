@@ -105,20 +105,22 @@ module txd_ctrl
   logic                            flow_adj_slot;
   logic                            retire;
 
-  slot_state_e                     slot_state     [  NUM_VSLOTS];
+  slot_state_e                     slot_state      [  NUM_VSLOTS];
   epoch_t                          epoch;
-  flow_cnt_t                       slot_flows     [  NUM_VSLOTS];
-  seg_cnt_t                        slot_segs      [  NUM_VSLOTS];
+  flow_cnt_t                       slot_flows      [  NUM_VSLOTS];
+  seg_cnt_t                        slot_segs       [  NUM_VSLOTS];
   logic        [     NUM_INTS-1:0] int_set;
 
-  cnt_inc_t                        cnt_inc        [NUM_COUNTERS];
-  cnt_t                            counters       [NUM_COUNTERS];
+  cnt_inc_t                        cnt_inc         [NUM_COUNTERS];
+  cnt_t                            counters        [NUM_COUNTERS];
   cnt_inc_t                        steps;
   cnt_inc_t                        issue_lanes;
   cnt_inc_t                        l1_misses;
   cnt_inc_t                        conflicts;
   cnt_inc_t                        mshr_full;
   cnt_inc_t                        window_fetch;
+  cnt_inc_t                        table_read_errs;
+  cnt_inc_t                        table_errs;
   cnt_inc_t                        l2_misses;
 
   // Open the register port once every unit is initialized
@@ -173,8 +175,8 @@ module txd_ctrl
     int_set[INT_COMMIT_DONE] = commit_done;
     int_set[INT_COMMIT_FAIL] = commit_fail;
     int_set[INT_RETIRE] = retire;
-    int_set[INT_TABLE_READ_ERR] = i_err.table_read_err;
-    int_set[INT_TABLE_ERR] = i_err.table_err;
+    int_set[INT_TABLE_READ_ERR] = (table_read_errs != '0);
+    int_set[INT_TABLE_ERR] = (table_errs != '0);
     int_set[INT_CTX_READ_ERR] = i_err.ctx_read_err;
     int_set[INT_CTX_WRITE_ERR] = i_err.ctx_write_err;
     int_set[INT_MALFORMED] = i_err.malformed || i_err.oversize;
@@ -274,19 +276,23 @@ module txd_ctrl
 
   // Sum the cluster statistics
   always_comb begin
-    steps        = '0;
-    issue_lanes  = '0;
-    l1_misses    = '0;
-    conflicts    = '0;
-    mshr_full    = '0;
-    window_fetch = '0;
+    steps           = '0;
+    issue_lanes     = '0;
+    l1_misses       = '0;
+    conflicts       = '0;
+    mshr_full       = '0;
+    window_fetch    = '0;
+    table_read_errs = cnt_inc_t'(i_err.table_read_err);
+    table_errs      = cnt_inc_t'(i_err.table_err);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      steps        = steps + cnt_inc_t'(i_cluster_stats[c].useful_steps);
-      issue_lanes  = issue_lanes + cnt_inc_t'(i_cluster_stats[c].issue_lanes);
-      l1_misses    = l1_misses + cnt_inc_t'(i_cluster_stats[c].misses);
-      conflicts    = conflicts + cnt_inc_t'(i_cluster_stats[c].losers);
-      mshr_full    = mshr_full + cnt_inc_t'(i_cluster_stats[c].mshr_full);
-      window_fetch = window_fetch + cnt_inc_t'(i_cluster_stats[c].window_fetch);
+      steps           = steps + cnt_inc_t'(i_cluster_stats[c].useful_steps);
+      issue_lanes     = issue_lanes + cnt_inc_t'(i_cluster_stats[c].issue_lanes);
+      l1_misses       = l1_misses + cnt_inc_t'(i_cluster_stats[c].misses);
+      conflicts       = conflicts + cnt_inc_t'(i_cluster_stats[c].losers);
+      mshr_full       = mshr_full + cnt_inc_t'(i_cluster_stats[c].mshr_full);
+      window_fetch    = window_fetch + cnt_inc_t'(i_cluster_stats[c].window_fetch);
+      table_read_errs = table_read_errs + cnt_inc_t'(i_cluster_stats[c].table_read_errs);
+      table_errs      = table_errs + cnt_inc_t'(i_cluster_stats[c].table_errs);
     end
     l2_misses = '0;
     for (int b = 0; b < L2_BANKS; b++) begin
@@ -310,8 +316,8 @@ module txd_ctrl
     cnt_inc[CNT_MSHR_FULL]      = mshr_full;
     cnt_inc[CNT_L2_MISSES]      = l2_misses;
     cnt_inc[CNT_IN_STALLS]      = cnt_inc_t'(i_stat_in_stall);
-    cnt_inc[CNT_TABLE_READ_ERR] = cnt_inc_t'(i_err.table_read_err);
-    cnt_inc[CNT_TABLE_ERR]      = cnt_inc_t'(i_err.table_err);
+    cnt_inc[CNT_TABLE_READ_ERR] = table_read_errs;
+    cnt_inc[CNT_TABLE_ERR]      = table_errs;
     cnt_inc[CNT_CTX_READ_ERR]   = cnt_inc_t'(i_err.ctx_read_err);
     cnt_inc[CNT_CTX_WRITE_ERR]  = cnt_inc_t'(i_err.ctx_write_err);
     cnt_inc[CNT_MALFORMED]      = cnt_inc_t'(i_err.malformed);

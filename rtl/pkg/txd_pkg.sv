@@ -30,6 +30,7 @@ package txd_pkg;
   localparam int SVC_W = 6;
   localparam int NUM_PROFILES = 64;
   localparam int RULE_W = 16;
+  localparam logic [15:0] RULE_READ_ERR = 16'hFFFF;
   localparam int FLOW_ID_W = 20;
   localparam int SEQ_W = 16;
   localparam int EPOCH_W = 16;
@@ -456,6 +457,8 @@ package txd_pkg;
     logic [7:0] misses;
     logic       mshr_full;
     logic       window_fetch;
+    logic [7:0] table_read_errs;
+    logic [7:0] table_errs;
   } cluster_stats_t;
 
   // Bank hash: six-bit XOR fold of a line address

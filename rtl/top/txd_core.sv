@@ -1,0 +1,570 @@
+// Texoma-DFA shared core
+
+module txd_core
+  import txd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Segments in
+    input  logic                  i_s_axis_tvalid,
+    output logic                  o_s_axis_tready,
+    input  logic [  STREAM_W-1:0] i_s_axis_tdata,
+    input  logic [    KEEP_W-1:0] i_s_axis_tkeep,
+    input  logic                  i_s_axis_tlast,
+    input  logic [IN_TUSER_W-1:0] i_s_axis_tuser,
+
+    // Events and done tokens out
+    output logic       o_out_valid,
+    input  logic       i_out_ready,
+    output match_out_t o_out,
+
+    // Egress access to descriptors and payload
+    input  logic        i_desc_rd_valid,
+    output logic        o_desc_rd_ready,
+    input  seg_id_t     i_desc_rd,
+    output logic        o_desc_rd_resp_valid,
+    input  logic        i_desc_rd_resp_ready,
+    output seg_desc_t   o_desc_rd_resp,
+    input  logic        i_rd_req_valid,
+    output logic        o_rd_req_ready,
+    input  pb_rd_req_t  i_rd_req,
+    output logic        o_rd_resp_valid,
+    output pb_rd_resp_t o_rd_resp,
+    input  logic        i_page_free_valid,
+    output logic        o_page_free_ready,
+    input  page_t       i_page_free,
+    input  logic        i_seg_free_valid,
+    output logic        o_seg_free_ready,
+    input  seg_id_t     i_seg_free,
+    input  logic        i_seg_released,
+    input  logic        i_seg_released_slot,
+    output epoch_t      o_slot_epoch        [NUM_VSLOTS],
+
+    // DRAM
+    output logic [  AXI_ID_W-1:0] o_m_axi_awid,
+    output logic [    ADDR_W-1:0] o_m_axi_awaddr,
+    output logic [           7:0] o_m_axi_awlen,
+    output logic [           2:0] o_m_axi_awsize,
+    output logic [           1:0] o_m_axi_awburst,
+    output logic                  o_m_axi_awvalid,
+    input  logic                  i_m_axi_awready,
+    output logic [    LINE_W-1:0] o_m_axi_wdata,
+    output logic [LINE_BYTES-1:0] o_m_axi_wstrb,
+    output logic                  o_m_axi_wlast,
+    output logic                  o_m_axi_wvalid,
+    input  logic                  i_m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] i_m_axi_bid,
+    input  logic [           1:0] i_m_axi_bresp,
+    input  logic                  i_m_axi_bvalid,
+    output logic                  o_m_axi_bready,
+    output logic [  AXI_ID_W-1:0] o_m_axi_arid,
+    output logic [    ADDR_W-1:0] o_m_axi_araddr,
+    output logic [           7:0] o_m_axi_arlen,
+    output logic [           2:0] o_m_axi_arsize,
+    output logic [           1:0] o_m_axi_arburst,
+    output logic                  o_m_axi_arvalid,
+    input  logic                  i_m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] i_m_axi_rid,
+    input  logic [    LINE_W-1:0] i_m_axi_rdata,
+    input  logic [           1:0] i_m_axi_rresp,
+    input  logic                  i_m_axi_rlast,
+    input  logic                  i_m_axi_rvalid,
+    output logic                  o_m_axi_rready,
+
+    // Registers
+    input  logic [AXIL_ADDR_W-1:0] i_s_axil_awaddr,
+    input  logic                   i_s_axil_awvalid,
+    output logic                   o_s_axil_awready,
+    input  logic [AXIL_DATA_W-1:0] i_s_axil_wdata,
+    input  logic [            3:0] i_s_axil_wstrb,
+    input  logic                   i_s_axil_wvalid,
+    output logic                   o_s_axil_wready,
+    output logic [            1:0] o_s_axil_bresp,
+    output logic                   o_s_axil_bvalid,
+    input  logic                   i_s_axil_bready,
+    input  logic [AXIL_ADDR_W-1:0] i_s_axil_araddr,
+    input  logic                   i_s_axil_arvalid,
+    output logic                   o_s_axil_arready,
+    output logic [AXIL_DATA_W-1:0] o_s_axil_rdata,
+    output logic [            1:0] o_s_axil_rresp,
+    output logic                   o_s_axil_rvalid,
+    input  logic                   i_s_axil_rready,
+    output logic                   o_irq
+);
+
+  // Control outputs
+  group_desc_t group_desc[NUM_VSLOTS][NUM_GROUPS];
+  profile_t profile[NUM_VSLOTS][NUM_PROFILES];
+  logic active_valid;
+  logic active_slot;
+  logic [FLOW_BYTES_W-1:0] byte_limit;
+  logic [5:0] warp_threshold;
+  logic [15:0] oldest_bound;
+  addr_t ctx_base;
+  logic [4:0] ctx_flows;
+  logic input_open;
+  logic ctx_clear_start;
+  logic ctx_clear_done;
+  logic class_wr_valid;
+  class_wr_t class_wr;
+  logic l1_clear;
+  logic l1_clear_slot;
+  logic l2_sweep;
+  logic l2_sweep_slot;
+  logic l2_sweep_done;
+  vcount_t vcount;
+  err_pulse_t err;
+  err_pulse_t fcm_err;
+  cluster_stats_t cluster_stats[NUM_CLUSTERS];
+
+  // Init
+  logic ingress_init_done;
+  logic fcm_init_done;
+  logic l2_init_done;
+  logic units_init_done;
+
+  // Ingress to payload buffer
+  logic pb_wr_valid;
+  logic pb_wr_ready;
+  pb_wr_t pb_wr;
+  logic pb_link_wr_valid;
+  pb_link_wr_t pb_link_wr;
+  logic err_malformed;
+  logic err_oversize;
+  logic err_zero_len;
+
+  // Ingress and context manager
+  logic start_valid;
+  logic start_ready;
+  seg_desc_t start;
+  logic finish_valid;
+  logic finish_ready;
+  seg_finish_t finish;
+
+  // Context manager, clusters and match unit
+  logic seg_start_valid;
+  logic seg_start_ready;
+  seg_start_t seg_start;
+  logic [NUM_CLUSTERS-1:0] create_valid;
+  logic [NUM_CLUSTERS-1:0] create_ready;
+  thread_create_t create[NUM_CLUSTERS];
+  logic [NUM_LANES-1:0] credit_return[NUM_CLUSTERS];
+  logic done_valid;
+  logic done_ready;
+  thread_done_t done;
+  logic seg_drained_valid;
+  ctx_idx_t seg_drained;
+  logic [NUM_CLUSTERS-1:0] accept_valid;
+  logic [NUM_CLUSTERS-1:0] accept_ready;
+  accept_t accept[NUM_CLUSTERS];
+  logic release_valid;
+  pool_release_t pool_release;
+  logic stat_ctx_miss;
+  logic stat_ctx_writeback;
+  logic stat_rebind;
+
+  // Windows
+  logic [NUM_CLUSTERS-1:0][WIN_PORTS-1:0] win_req_valid;
+  logic [NUM_CLUSTERS-1:0][WIN_PORTS-1:0] win_req_ready;
+  win_req_t win_req[NUM_CLUSTERS][WIN_PORTS];
+  logic [NUM_CLUSTERS-1:0][WIN_PORTS-1:0] win_resp_valid;
+  win_resp_t win_resp[NUM_CLUSTERS][WIN_PORTS];
+
+  // L2 ports
+  logic [L2_PORTS-1:0] l2_req_valid;
+  logic [L2_PORTS-1:0] l2_req_ready;
+  l2_req_t l2_req[L2_PORTS];
+  logic [L2_PORTS-1:0] l2_resp_valid;
+  logic [L2_PORTS-1:0] l2_resp_ready;
+  l2_resp_t l2_resp[L2_PORTS];
+
+  // DRAM requests
+  logic [L2_BANKS-1:0] mem_rd_valid;
+  logic [L2_BANKS-1:0] mem_rd_ready;
+  mem_rd_req_t mem_rd[L2_BANKS];
+  logic [L2_BANKS-1:0] mem_rd_resp_valid;
+  logic [L2_BANKS-1:0] mem_rd_resp_ready;
+  mem_rd_resp_t mem_rd_resp[L2_BANKS];
+  logic ctx_rd_valid;
+  logic ctx_rd_ready;
+  mem_rd_req_t ctx_rd;
+  logic ctx_rd_resp_valid;
+  logic ctx_rd_resp_ready;
+  mem_rd_resp_t ctx_rd_resp;
+  logic ctx_wr_valid;
+  logic ctx_wr_ready;
+  mem_wr_req_t ctx_wr;
+  logic ctx_wr_resp_valid;
+  logic ctx_wr_resp_ready;
+  mem_wr_resp_t ctx_wr_resp;
+
+  // Statistics
+  logic stat_seg_in;
+  logic [6:0] stat_bytes_in;
+  logic stat_event;
+  logic stat_in_stall;
+  logic [L2_BANKS-1:0] stat_l2_miss;
+
+  assign units_init_done = ingress_init_done && fcm_init_done && l2_init_done;
+
+  // Ingress
+  txd_ingress u_ingress (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_s_axis_tvalid     (i_s_axis_tvalid),
+      .o_s_axis_tready     (o_s_axis_tready),
+      .i_s_axis_tdata      (i_s_axis_tdata),
+      .i_s_axis_tkeep      (i_s_axis_tkeep),
+      .i_s_axis_tlast      (i_s_axis_tlast),
+      .i_s_axis_tuser      (i_s_axis_tuser),
+      .o_pb_wr_valid       (pb_wr_valid),
+      .i_pb_wr_ready       (pb_wr_ready),
+      .o_pb_wr             (pb_wr),
+      .o_pb_link_wr_valid  (pb_link_wr_valid),
+      .o_pb_link_wr        (pb_link_wr),
+      .o_start_valid       (start_valid),
+      .i_start_ready       (start_ready),
+      .o_start             (start),
+      .i_finish_valid      (finish_valid),
+      .o_finish_ready      (finish_ready),
+      .i_finish            (finish),
+      .i_seg_free_valid    (i_seg_free_valid),
+      .o_seg_free_ready    (o_seg_free_ready),
+      .i_seg_free          (i_seg_free),
+      .i_page_free_valid   (i_page_free_valid),
+      .o_page_free_ready   (o_page_free_ready),
+      .i_page_free         (i_page_free),
+      .i_desc_rd_valid     (i_desc_rd_valid),
+      .o_desc_rd_ready     (o_desc_rd_ready),
+      .i_desc_rd           (i_desc_rd),
+      .o_desc_rd_resp_valid(o_desc_rd_resp_valid),
+      .i_desc_rd_resp_ready(i_desc_rd_resp_ready),
+      .o_desc_rd_resp      (o_desc_rd_resp),
+      .i_input_open        (input_open),
+      .o_init_done         (ingress_init_done),
+      .o_err_malformed     (err_malformed),
+      .o_err_oversize      (err_oversize),
+      .o_err_zero_len      (err_zero_len)
+  );
+
+  // Payload buffer
+  txd_payload_buf u_payload_buf (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_pb_wr_valid     (pb_wr_valid),
+      .o_pb_wr_ready     (pb_wr_ready),
+      .i_pb_wr           (pb_wr),
+      .i_pb_link_wr_valid(pb_link_wr_valid),
+      .i_pb_link_wr      (pb_link_wr),
+      .i_rd_req_valid    (i_rd_req_valid),
+      .o_rd_req_ready    (o_rd_req_ready),
+      .i_rd_req          (i_rd_req),
+      .o_rd_resp_valid   (o_rd_resp_valid),
+      .o_rd_resp         (o_rd_resp),
+      .i_win_req_valid   (win_req_valid),
+      .o_win_req_ready   (win_req_ready),
+      .i_win_req         (win_req),
+      .o_win_resp_valid  (win_resp_valid),
+      .o_win_resp        (win_resp)
+  );
+
+  // Flow context manager
+  txd_fcm u_fcm (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .o_init_done         (fcm_init_done),
+      .i_start_valid       (start_valid),
+      .o_start_ready       (start_ready),
+      .i_start             (start),
+      .o_finish_valid      (finish_valid),
+      .i_finish_ready      (finish_ready),
+      .o_finish            (finish),
+      .o_seg_start_valid   (seg_start_valid),
+      .i_seg_start_ready   (seg_start_ready),
+      .o_seg_start         (seg_start),
+      .o_create_valid      (create_valid),
+      .i_create_ready      (create_ready),
+      .o_create            (create),
+      .i_credit_return     (credit_return),
+      .i_done_valid        (done_valid),
+      .o_done_ready        (done_ready),
+      .i_done              (done),
+      .i_seg_drained_valid (seg_drained_valid),
+      .i_seg_drained       (seg_drained),
+      .o_ctx_rd_valid      (ctx_rd_valid),
+      .i_ctx_rd_ready      (ctx_rd_ready),
+      .o_ctx_rd            (ctx_rd),
+      .i_ctx_rd_resp_valid (ctx_rd_resp_valid),
+      .o_ctx_rd_resp_ready (ctx_rd_resp_ready),
+      .i_ctx_rd_resp       (ctx_rd_resp),
+      .o_ctx_wr_valid      (ctx_wr_valid),
+      .i_ctx_wr_ready      (ctx_wr_ready),
+      .o_ctx_wr            (ctx_wr),
+      .i_ctx_wr_resp_valid (ctx_wr_resp_valid),
+      .o_ctx_wr_resp_ready (ctx_wr_resp_ready),
+      .i_ctx_wr_resp       (ctx_wr_resp),
+      .i_group_desc        (group_desc),
+      .i_profile           (profile),
+      .i_active_valid      (active_valid),
+      .i_active_slot       (active_slot),
+      .i_byte_limit        (byte_limit),
+      .i_ctx_base          (ctx_base),
+      .i_ctx_flows         (ctx_flows),
+      .i_ctx_clear_start   (ctx_clear_start),
+      .o_ctx_clear_done    (ctx_clear_done),
+      .i_input_open        (input_open),
+      .o_vcount            (vcount),
+      .o_err               (fcm_err),
+      .o_stat_ctx_miss     (stat_ctx_miss),
+      .o_stat_ctx_writeback(stat_ctx_writeback),
+      .o_stat_rebind       (stat_rebind)
+  );
+
+  // Clusters
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+    logic cluster_win_req_valid [WIN_PORTS];
+    logic cluster_win_req_ready [WIN_PORTS];
+    logic cluster_win_resp_valid[WIN_PORTS];
+    logic cluster_credit_return [NUM_LANES];
+
+    for (genvar p = 0; p < WIN_PORTS; p++) begin : g_port
+      assign win_req_valid[c][p] = cluster_win_req_valid[p];
+      assign cluster_win_req_ready[p] = win_req_ready[c][p];
+      assign cluster_win_resp_valid[p] = win_resp_valid[c][p];
+    end
+
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+      assign credit_return[c][l] = cluster_credit_return[l];
+    end
+
+    txd_cluster #(
+        .CLUSTER_ID(c)
+    ) u_cluster (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_create_valid  (create_valid[c]),
+        .o_create_ready  (create_ready[c]),
+        .i_create        (create[c]),
+        .o_credit_return (cluster_credit_return),
+        .o_accept_valid  (accept_valid[c]),
+        .i_accept_ready  (accept_ready[c]),
+        .o_accept        (accept[c]),
+        .i_release_valid (release_valid),
+        .i_release       (pool_release),
+        .o_win_req_valid (cluster_win_req_valid),
+        .i_win_req_ready (cluster_win_req_ready),
+        .o_win_req       (win_req[c]),
+        .i_win_resp_valid(cluster_win_resp_valid),
+        .i_win_resp      (win_resp[c]),
+        .o_l2_req_valid  (l2_req_valid[c]),
+        .i_l2_req_ready  (l2_req_ready[c]),
+        .o_l2_req        (l2_req[c]),
+        .i_l2_resp_valid (l2_resp_valid[c]),
+        .o_l2_resp_ready (l2_resp_ready[c]),
+        .i_l2_resp       (l2_resp[c]),
+        .i_class_wr_valid(class_wr_valid),
+        .i_class_wr      (class_wr),
+        .i_l1_clear      (l1_clear),
+        .i_l1_clear_slot (l1_clear_slot),
+        .i_warp_threshold(warp_threshold),
+        .i_oldest_bound  (oldest_bound),
+        .o_stats         (cluster_stats[c])
+    );
+  end
+
+  // Match unit
+  txd_match u_match (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_accept_valid     (accept_valid),
+      .o_accept_ready     (accept_ready),
+      .i_accept           (accept),
+      .i_seg_start_valid  (seg_start_valid),
+      .o_seg_start_ready  (seg_start_ready),
+      .i_seg_start        (seg_start),
+      .o_done_valid       (done_valid),
+      .i_done_ready       (done_ready),
+      .o_done             (done),
+      .o_seg_drained_valid(seg_drained_valid),
+      .o_seg_drained      (seg_drained),
+      .o_release_valid    (release_valid),
+      .o_release          (pool_release),
+      .o_out_valid        (o_out_valid),
+      .i_out_ready        (i_out_ready),
+      .o_out              (o_out),
+      .o_l2_req_valid     (l2_req_valid[L2_PORT_MATCH]),
+      .i_l2_req_ready     (l2_req_ready[L2_PORT_MATCH]),
+      .o_l2_req           (l2_req[L2_PORT_MATCH]),
+      .i_l2_resp_valid    (l2_resp_valid[L2_PORT_MATCH]),
+      .o_l2_resp_ready    (l2_resp_ready[L2_PORT_MATCH]),
+      .i_l2_resp          (l2_resp[L2_PORT_MATCH]),
+      .i_group_desc       (group_desc)
+  );
+
+  // L2
+  txd_l2 u_l2 (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_req_valid        (l2_req_valid),
+      .o_req_ready        (l2_req_ready),
+      .i_req              (l2_req),
+      .o_resp_valid       (l2_resp_valid),
+      .i_resp_ready       (l2_resp_ready),
+      .o_resp             (l2_resp),
+      .o_mem_rd_valid     (mem_rd_valid),
+      .i_mem_rd_ready     (mem_rd_ready),
+      .o_mem_rd           (mem_rd),
+      .i_mem_rd_resp_valid(mem_rd_resp_valid),
+      .o_mem_rd_resp_ready(mem_rd_resp_ready),
+      .i_mem_rd_resp      (mem_rd_resp),
+      .i_sweep            (l2_sweep),
+      .i_sweep_slot       (l2_sweep_slot),
+      .o_sweep_done       (l2_sweep_done),
+      .o_init_done        (l2_init_done),
+      .o_stat_miss        (stat_l2_miss)
+  );
+
+  // DRAM master
+  txd_axi_master u_axi_master (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_l2_rd_valid      (mem_rd_valid),
+      .o_l2_rd_ready      (mem_rd_ready),
+      .i_l2_rd            (mem_rd),
+      .o_l2_rd_resp_valid (mem_rd_resp_valid),
+      .i_l2_rd_resp_ready (mem_rd_resp_ready),
+      .o_l2_rd_resp       (mem_rd_resp),
+      .i_ctx_rd_valid     (ctx_rd_valid),
+      .o_ctx_rd_ready     (ctx_rd_ready),
+      .i_ctx_rd           (ctx_rd),
+      .o_ctx_rd_resp_valid(ctx_rd_resp_valid),
+      .i_ctx_rd_resp_ready(ctx_rd_resp_ready),
+      .o_ctx_rd_resp      (ctx_rd_resp),
+      .i_ctx_wr_valid     (ctx_wr_valid),
+      .o_ctx_wr_ready     (ctx_wr_ready),
+      .i_ctx_wr           (ctx_wr),
+      .o_ctx_wr_resp_valid(ctx_wr_resp_valid),
+      .i_ctx_wr_resp_ready(ctx_wr_resp_ready),
+      .o_ctx_wr_resp      (ctx_wr_resp),
+      .o_m_axi_awid       (o_m_axi_awid),
+      .o_m_axi_awaddr     (o_m_axi_awaddr),
+      .o_m_axi_awlen      (o_m_axi_awlen),
+      .o_m_axi_awsize     (o_m_axi_awsize),
+      .o_m_axi_awburst    (o_m_axi_awburst),
+      .o_m_axi_awvalid    (o_m_axi_awvalid),
+      .i_m_axi_awready    (i_m_axi_awready),
+      .o_m_axi_wdata      (o_m_axi_wdata),
+      .o_m_axi_wstrb      (o_m_axi_wstrb),
+      .o_m_axi_wlast      (o_m_axi_wlast),
+      .o_m_axi_wvalid     (o_m_axi_wvalid),
+      .i_m_axi_wready     (i_m_axi_wready),
+      .i_m_axi_bid        (i_m_axi_bid),
+      .i_m_axi_bresp      (i_m_axi_bresp),
+      .i_m_axi_bvalid     (i_m_axi_bvalid),
+      .o_m_axi_bready     (o_m_axi_bready),
+      .o_m_axi_arid       (o_m_axi_arid),
+      .o_m_axi_araddr     (o_m_axi_araddr),
+      .o_m_axi_arlen      (o_m_axi_arlen),
+      .o_m_axi_arsize     (o_m_axi_arsize),
+      .o_m_axi_arburst    (o_m_axi_arburst),
+      .o_m_axi_arvalid    (o_m_axi_arvalid),
+      .i_m_axi_arready    (i_m_axi_arready),
+      .i_m_axi_rid        (i_m_axi_rid),
+      .i_m_axi_rdata      (i_m_axi_rdata),
+      .i_m_axi_rresp      (i_m_axi_rresp),
+      .i_m_axi_rlast      (i_m_axi_rlast),
+      .i_m_axi_rvalid     (i_m_axi_rvalid),
+      .o_m_axi_rready     (o_m_axi_rready)
+  );
+
+  // Merge error pulses of the units
+  always_comb begin
+    err = fcm_err;
+    err.malformed = err_malformed;
+    err.oversize = err_oversize;
+    err.zero_len = err_zero_len;
+    err.table_read_err = o_out_valid && i_out_ready && !o_out.done && (o_out.rule == RULE_READ_ERR);
+    err.table_err = 1'b0;
+  end
+
+  // Count input and output traffic
+  assign stat_seg_in = i_s_axis_tvalid && o_s_axis_tready && i_s_axis_tlast;
+  assign stat_in_stall = i_s_axis_tvalid && !o_s_axis_tready;
+  assign stat_event = o_out_valid && i_out_ready && !o_out.done;
+
+  // Count bytes up to the highest kept byte, as the ingress stores them
+  always_comb begin
+    stat_bytes_in = '0;
+    if (i_s_axis_tvalid && o_s_axis_tready) begin
+      for (int i = 0; i < KEEP_W; i++) begin
+        if (i_s_axis_tkeep[i]) stat_bytes_in = 7'(i + 1);
+      end
+    end
+  end
+
+  // Control
+  txd_ctrl u_ctrl (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_units_init_done   (units_init_done),
+      .i_s_axil_awaddr     (i_s_axil_awaddr),
+      .i_s_axil_awvalid    (i_s_axil_awvalid),
+      .o_s_axil_awready    (o_s_axil_awready),
+      .i_s_axil_wdata      (i_s_axil_wdata),
+      .i_s_axil_wstrb      (i_s_axil_wstrb),
+      .i_s_axil_wvalid     (i_s_axil_wvalid),
+      .o_s_axil_wready     (o_s_axil_wready),
+      .o_s_axil_bresp      (o_s_axil_bresp),
+      .o_s_axil_bvalid     (o_s_axil_bvalid),
+      .i_s_axil_bready     (i_s_axil_bready),
+      .i_s_axil_araddr     (i_s_axil_araddr),
+      .i_s_axil_arvalid    (i_s_axil_arvalid),
+      .o_s_axil_arready    (o_s_axil_arready),
+      .o_s_axil_rdata      (o_s_axil_rdata),
+      .o_s_axil_rresp      (o_s_axil_rresp),
+      .o_s_axil_rvalid     (o_s_axil_rvalid),
+      .i_s_axil_rready     (i_s_axil_rready),
+      .o_irq               (o_irq),
+      .o_group_desc        (group_desc),
+      .o_profile           (profile),
+      .o_active_valid      (active_valid),
+      .o_active_slot       (active_slot),
+      .o_slot_epoch        (o_slot_epoch),
+      .o_byte_limit        (byte_limit),
+      .o_warp_threshold    (warp_threshold),
+      .o_oldest_bound      (oldest_bound),
+      .o_ctx_base          (ctx_base),
+      .o_ctx_flows         (ctx_flows),
+      .o_input_open        (input_open),
+      .o_ctx_clear_start   (ctx_clear_start),
+      .i_ctx_clear_done    (ctx_clear_done),
+      .o_l2_req_valid      (l2_req_valid[L2_PORT_CTRL]),
+      .i_l2_req_ready      (l2_req_ready[L2_PORT_CTRL]),
+      .o_l2_req            (l2_req[L2_PORT_CTRL]),
+      .i_l2_resp_valid     (l2_resp_valid[L2_PORT_CTRL]),
+      .o_l2_resp_ready     (l2_resp_ready[L2_PORT_CTRL]),
+      .i_l2_resp           (l2_resp[L2_PORT_CTRL]),
+      .o_class_wr_valid    (class_wr_valid),
+      .o_class_wr          (class_wr),
+      .i_vcount            (vcount),
+      .i_seg_released      (i_seg_released),
+      .i_seg_released_slot (i_seg_released_slot),
+      .o_l1_clear          (l1_clear),
+      .o_l1_clear_slot     (l1_clear_slot),
+      .o_l2_sweep          (l2_sweep),
+      .o_l2_sweep_slot     (l2_sweep_slot),
+      .i_l2_sweep_done     (l2_sweep_done),
+      .i_err               (err),
+      .i_cluster_stats     (cluster_stats),
+      .i_stat_seg_in       (stat_seg_in),
+      .i_stat_bytes_in     (stat_bytes_in),
+      .i_stat_event        (stat_event),
+      .i_stat_in_stall     (stat_in_stall),
+      .i_stat_l2_miss      (stat_l2_miss),
+      .i_stat_ctx_miss     (stat_ctx_miss),
+      .i_stat_ctx_writeback(stat_ctx_writeback),
+      .i_stat_rebind       (stat_rebind)
+  );
+
+endmodule
