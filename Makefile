@@ -15,7 +15,7 @@ MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2
 BUILD := build
 
-.PHONY: ci lint test elab model tools clean cases selftest
+.PHONY: ci lint test elab model formal tools clean cases selftest
 
 ci: lint test elab
 
@@ -59,6 +59,30 @@ model-%: model/%.m
 	rumur --threads $(MODEL_THREADS) --output $(BUILD)/model/$*.c $<
 	cc -O2 -mcx16 -pthread -o $(BUILD)/model/$* $(BUILD)/model/$*.c
 	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$*
+
+# Prove the small-size properties; sby runs from formal/ because its file paths are relative
+FORMAL_PROOFS := $(patsubst formal/%.sby,%,$(wildcard formal/*.sby))
+FORMAL_TIMEOUT ?= 1800
+FORMAL_PKG := $(BUILD)/formal/pkg/txd_pkg.sv
+
+formal: $(FORMAL_PKG)
+	$(if $(FORMAL_PROOFS),,$(error no proof in formal/))
+	@fail=0; for p in $(FORMAL_PROOFS); do \
+	  for t in $$(sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z]/p}' formal/$$p.sby); do \
+	    echo "formal: $$p $$t"; \
+	    (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../$(BUILD)/formal/$$p-$$t $$p.sby $$t) \
+	      > $(BUILD)/formal/$$p-$$t.log 2>&1; rc=$$?; \
+	    grep -h "summary: \(Elapsed clock\|engine\|successful\|failed\|unreached\)\|DONE" \
+	      $(BUILD)/formal/$$p-$$t.log | sed 's/^SBY [0-9:]* //'; \
+	    if [ $$rc -ne 0 ]; then echo "formal: $$p $$t FAILED (rc $$rc)"; fail=1; fi; \
+	  done; done; exit $$fail
+
+# Shrink the package sizes for the proofs, and fail if the edits no longer apply
+$(FORMAL_PKG): rtl/pkg/txd_pkg.sv formal/small_sizes.sed
+	mkdir -p $(dir $@)
+	sed -f formal/small_sizes.sed $< > $@
+	@test $$(diff $< $@ | grep -c '^>') -eq $$(grep -c '^s' formal/small_sizes.sed) \
+	  || { echo "formal/small_sizes.sed no longer matches rtl/pkg/txd_pkg.sv"; rm -f $@; exit 1; }
 
 # Check and show the tools
 tools:

@@ -1,0 +1,338 @@
+// Lane queue conservation properties
+
+module txd_lane_queue_props
+  import txd_pkg::*;
+(
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      o_free_valid,
+    input entry_t                    o_free_entry,
+    input logic                      i_create_valid,
+    input logic                      o_ready_valid,
+    input entry_t                    o_ready_entry,
+    input logic                      i_pop,
+    input logic                      i_s5_valid,
+    input entry_t                    i_s5_entry,
+    input logic                      i_s5_to_ready,
+    input logic                      i_s5_to_parked,
+    input logic                      i_s5_to_fetch,
+    input logic                      i_s5_to_ending,
+    input logic                      i_s5_reserve_set,
+    input logic                      i_s5_marker,
+    input logic                      i_s6_valid,
+    input entry_t                    i_s6_entry,
+    input logic                      i_wake_fire,
+    input entry_t                    i_wake_entry,
+    input logic                      i_wake_to_fetch,
+    input logic                      i_wake_to_ending,
+    input logic                      i_wake_reserve_set,
+    input logic                      i_wake_marker,
+    input logic                      o_fetch_valid,
+    input entry_t                    o_fetch_entry,
+    input logic                      i_fetch_taken,
+    input logic                      i_win_valid,
+    input entry_t                    i_win_entry,
+    input logic                      i_release_valid,
+    input entry_t                    i_release_entry,
+    input logic                      i_marker_sent,
+    input entry_t                    i_marker_entry,
+    input logic   [LANE_THREADS-1:0] o_reserve_busy,
+    input logic                      o_credit_return,
+    input logic   [LANE_THREADS-1:0] marker_pend,
+    input logic                      done_valid,
+    input entry_t                    done_entry
+);
+
+  localparam int COUNT_W = ENTRY_W + 2;
+  localparam logic [2:0] T_FREE = 3'd0;
+  localparam logic [2:0] T_READY = 3'd1;
+  localparam logic [2:0] T_ACTIVE = 3'd2;
+  localparam logic [2:0] T_PARKED = 3'd3;
+  localparam logic [2:0] T_FETCH = 3'd4;
+  localparam logic [2:0] T_REFILL = 3'd5;
+  localparam logic [2:0] T_ENDING = 3'd6;
+
+  // Internal view of the entry states
+  logic [2:0] state[LANE_THREADS];
+
+  always_comb begin
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      state[e] = txd_lane_queue.state_r[e];
+    end
+  end
+
+  // Decode the events of each entry and the state each one leads to
+  logic [LANE_THREADS-1:0] ev_create;
+  logic [LANE_THREADS-1:0] ev_pop;
+  logic [LANE_THREADS-1:0] ev_s5;
+  logic [LANE_THREADS-1:0] ev_s6;
+  logic [LANE_THREADS-1:0] ev_wake;
+  logic [LANE_THREADS-1:0] ev_fetch;
+  logic [LANE_THREADS-1:0] ev_win;
+  logic [LANE_THREADS-1:0] ev_done;
+  logic [LANE_THREADS-1:0] ev_push;
+  logic [             2:0] expect_nxt   [LANE_THREADS];
+  logic [LANE_THREADS-1:0] one_event_ok;
+  logic [             2:0] s5_target;
+  logic [             2:0] wake_target;
+
+  always_comb begin
+    s5_target = i_s5_to_ready ? T_READY : i_s5_to_parked ? T_PARKED
+              : i_s5_to_fetch ? T_FETCH : T_ENDING;
+    wake_target = i_wake_to_fetch ? T_FETCH : i_wake_to_ending ? T_ENDING : T_READY;
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      ev_create[e] = i_create_valid && o_free_entry == ENTRY_W'(e);
+      ev_pop[e] = i_pop && o_ready_valid && o_ready_entry == ENTRY_W'(e);
+      ev_s5[e]     = i_s5_valid && i_s5_entry == ENTRY_W'(e)
+          && (i_s5_to_ready || i_s5_to_parked || i_s5_to_fetch || i_s5_to_ending);
+      ev_s6[e] = i_s6_valid && i_s6_entry == ENTRY_W'(e);
+      ev_wake[e] = i_wake_fire && i_wake_entry == ENTRY_W'(e);
+      ev_fetch[e] = i_fetch_taken && o_fetch_valid && o_fetch_entry == ENTRY_W'(e);
+      ev_win[e] = i_win_valid && i_win_entry == ENTRY_W'(e);
+      ev_done[e] = done_valid && done_entry == ENTRY_W'(e);
+      one_event_ok[e] = $countones({ev_create[e], ev_pop[e], ev_s5[e], ev_s6[e], ev_wake[e],
+                                    ev_fetch[e], ev_win[e], ev_done[e]}) <= 1;
+      expect_nxt[e] = state[e];
+      if (ev_create[e]) expect_nxt[e] = T_FETCH;
+      if (ev_pop[e]) expect_nxt[e] = T_ACTIVE;
+      if (ev_s5[e]) expect_nxt[e] = s5_target;
+      if (ev_s6[e]) expect_nxt[e] = T_READY;
+      if (ev_wake[e]) expect_nxt[e] = wake_target;
+      if (ev_fetch[e]) expect_nxt[e] = T_REFILL;
+      if (ev_win[e]) expect_nxt[e] = T_READY;
+      if (ev_done[e]) expect_nxt[e] = T_FREE;
+      ev_push[e] = state[e] != T_READY && expect_nxt[e] == T_READY;
+    end
+  end
+
+  // Check the environment
+  logic env_ok;
+
+  always_comb begin
+    env_ok = 1'b1;
+    if (i_create_valid && !o_free_valid) env_ok = 1'b0;
+    if (i_pop && !o_ready_valid) env_ok = 1'b0;
+    if (i_fetch_taken && !o_fetch_valid) env_ok = 1'b0;
+    if (i_s5_valid && (state[i_s5_entry] != T_ACTIVE || $countones(
+            {i_s5_to_ready, i_s5_to_parked, i_s5_to_fetch, i_s5_to_ending}
+        ) > 1 || (i_s5_marker && !i_s5_to_ending) ||
+            (i_s5_reserve_set && o_reserve_busy[i_s5_entry]))) begin
+      env_ok = 1'b0;
+    end
+    if (i_s6_valid
+        && (state[i_s6_entry] != T_ACTIVE || (i_s5_valid && i_s5_entry == i_s6_entry))) begin
+      env_ok = 1'b0;
+    end
+    if (i_wake_fire && (state[i_wake_entry] != T_PARKED
+        || (i_wake_to_fetch && i_wake_to_ending)
+        || (i_wake_marker && !i_wake_to_ending)
+        || (i_wake_reserve_set && o_reserve_busy[i_wake_entry]))) begin
+      env_ok = 1'b0;
+    end
+    if (i_win_valid && state[i_win_entry] != T_REFILL) env_ok = 1'b0;
+    if (i_release_valid && !o_reserve_busy[i_release_entry]) env_ok = 1'b0;
+    if (i_marker_sent && !marker_pend[i_marker_entry]) env_ok = 1'b0;
+  end
+
+  // Count live entries and queued entries
+  logic [COUNT_W-1:0] live_r;
+  logic [COUNT_W-1:0] queued_r;
+  logic [COUNT_W-1:0] live_now;
+  logic [COUNT_W-1:0] ready_now;
+
+  always_comb begin
+    live_now  = '0;
+    ready_now = '0;
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      live_now += COUNT_W'(state[e] != T_FREE);
+      ready_now += COUNT_W'(state[e] == T_READY);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r   <= '0;
+      queued_r <= '0;
+    end else begin
+      live_r   <= live_r + COUNT_W'(i_create_valid) - COUNT_W'(o_credit_return);
+      queued_r <= queued_r + COUNT_W'($countones(ev_push)) - COUNT_W'(i_pop);
+    end
+  end
+
+  // Count pops and fetches that pass each waiting entry
+  logic [COUNT_W-1:0] ready_wait_r[LANE_THREADS];
+  logic [COUNT_W-1:0] fetch_wait_r[LANE_THREADS];
+  logic [        2:0] expect_r    [LANE_THREADS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < LANE_THREADS; e++) begin
+        ready_wait_r[e] <= '0;
+        fetch_wait_r[e] <= '0;
+        expect_r[e] <= T_FREE;
+      end
+    end else begin
+      for (int e = 0; e < LANE_THREADS; e++) begin
+        expect_r[e] <= expect_nxt[e];
+        if (expect_nxt[e] != T_READY) begin
+          ready_wait_r[e] <= '0;
+        end else if (state[e] == T_READY && i_pop && !ev_pop[e]) begin
+          ready_wait_r[e] <= ready_wait_r[e] + 1'b1;
+        end
+        if (expect_nxt[e] != T_FETCH) begin
+          fetch_wait_r[e] <= '0;
+        end else if (state[e] == T_FETCH && i_fetch_taken && !ev_fetch[e]) begin
+          fetch_wait_r[e] <= fetch_wait_r[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Property terms
+  logic legal_ok;
+  logic track_ok;
+  logic wait_ok;
+  logic credit_ok;
+
+  always_comb begin
+    legal_ok = 1'b1;
+    track_ok = 1'b1;
+    wait_ok  = 1'b1;
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      if (state[e] > T_ENDING) legal_ok = 1'b0;
+      if (state[e] != expect_r[e]) track_ok = 1'b0;
+      if (int'(ready_wait_r[e]) > LANE_THREADS - 1) wait_ok = 1'b0;
+      if (int'(fetch_wait_r[e]) > LANE_THREADS - 1) wait_ok = 1'b0;
+    end
+    credit_ok = !o_credit_return
+        || (state[done_entry] == T_ENDING && !o_reserve_busy[done_entry]
+            && !marker_pend[done_entry]);
+  end
+
+`ifdef FORMAL
+  logic wait_full;
+
+  assign wait_full = int'(ready_wait_r[0]) == LANE_THREADS - 1;
+
+  // Hold reset in the first cycle
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_r) assume (!i_rst_n);
+    assume (env_ok);
+  end
+
+  // Proof properties
+  a_state_legal :
+  assert property (@(posedge i_clk) !i_rst_n || legal_ok);
+  a_one_event :
+  assert property (@(posedge i_clk) !i_rst_n || one_event_ok == '1);
+  a_event_applied :
+  assert property (@(posedge i_clk) !i_rst_n || track_ok);
+  a_live_count :
+  assert property (@(posedge i_clk) !i_rst_n || live_r == live_now);
+  a_queued_count :
+  assert property (@(posedge i_clk) !i_rst_n || queued_r == ready_now);
+  a_pop_ready :
+  assert property (@(posedge i_clk) !i_rst_n || !i_pop || state[o_ready_entry] == T_READY);
+  a_wait_bound :
+  assert property (@(posedge i_clk) !i_rst_n || wait_ok);
+  a_credit_clean :
+  assert property (@(posedge i_clk) !i_rst_n || credit_ok);
+
+  // Reachability
+  c_ready_wait :
+  cover property (@(posedge i_clk) i_rst_n && wait_full);
+  c_lane_full :
+  cover property (@(posedge i_clk) i_rst_n && !o_free_valid && o_credit_return);
+
+`else
+  // Concurrent properties
+  a_env :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) env_ok)
+  else $error("txd_lane_queue_props: request breaks the lane queue contract");
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) legal_ok)
+  else $error("txd_lane_queue_props: entry in an illegal state");
+  a_live_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r == live_now)
+  else
+    $error(
+        "txd_lane_queue_props: entry lost or duplicated, %0d live, %0d expected", live_now, live_r
+    );
+  a_queued_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r == ready_now)
+  else
+    $error(
+        "txd_lane_queue_props: ready queue holds %0d, %0d pushed and not popped",
+        ready_now,
+        queued_r
+    );
+  a_pop_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop |-> state[o_ready_entry] == T_READY)
+  else $error("txd_lane_queue_props: pop of an entry that is not ready");
+  a_credit_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_return |-> credit_ok)
+  else $error("txd_lane_queue_props: credit returned for an entry still holding the pool");
+
+  a_event_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_ok)
+  else $error("txd_lane_queue_props: entry did not take its move");
+  a_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_ok)
+  else $error("txd_lane_queue_props: ready or fetching entry passed over too often");
+
+  for (genvar e = 0; e < LANE_THREADS; e++) begin : g_entry_check
+    a_one_event :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) one_event_ok[e])
+    else $error("txd_lane_queue_props: two moves of entry %0d in one cycle", e);
+  end
+`endif
+
+endmodule
+
+bind txd_lane_queue txd_lane_queue_props u_lane_queue_props (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .o_free_valid      (o_free_valid),
+    .o_free_entry      (o_free_entry),
+    .i_create_valid    (i_create_valid),
+    .o_ready_valid     (o_ready_valid),
+    .o_ready_entry     (o_ready_entry),
+    .i_pop             (i_pop),
+    .i_s5_valid        (i_s5_valid),
+    .i_s5_entry        (i_s5_entry),
+    .i_s5_to_ready     (i_s5_to_ready),
+    .i_s5_to_parked    (i_s5_to_parked),
+    .i_s5_to_fetch     (i_s5_to_fetch),
+    .i_s5_to_ending    (i_s5_to_ending),
+    .i_s5_reserve_set  (i_s5_reserve_set),
+    .i_s5_marker       (i_s5_marker),
+    .i_s6_valid        (i_s6_valid),
+    .i_s6_entry        (i_s6_entry),
+    .i_wake_fire       (i_wake_fire),
+    .i_wake_entry      (i_wake_entry),
+    .i_wake_to_fetch   (i_wake_to_fetch),
+    .i_wake_to_ending  (i_wake_to_ending),
+    .i_wake_reserve_set(i_wake_reserve_set),
+    .i_wake_marker     (i_wake_marker),
+    .o_fetch_valid     (o_fetch_valid),
+    .o_fetch_entry     (o_fetch_entry),
+    .i_fetch_taken     (i_fetch_taken),
+    .i_win_valid       (i_win_valid),
+    .i_win_entry       (i_win_entry),
+    .i_release_valid   (i_release_valid),
+    .i_release_entry   (i_release_entry),
+    .i_marker_sent     (i_marker_sent),
+    .i_marker_entry    (i_marker_entry),
+    .o_reserve_busy    (o_reserve_busy),
+    .o_credit_return   (o_credit_return),
+    .marker_pend       (marker_pend_r),
+    .done_valid        (done_valid),
+    .done_entry        (done_entry)
+);
