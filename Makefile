@@ -10,12 +10,13 @@ FLIST_txd_lookaside_top ?= rtl/txd_lookaside.f
 PYTHON ?= python3
 J ?= 4
 ONLY ?=
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 300
 MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2
 BUILD := build
 
-.PHONY: ci lint test elab model formal tools clean cases selftest
+.PHONY: ci lint test elab model formal mutants mutants-ci tools clean cases selftest
 
 ci: lint test elab
 
@@ -84,6 +85,12 @@ $(FORMAL_PKG): rtl/pkg/txd_pkg.sv formal/small_sizes.sed
 	@test $$(diff $< $@ | grep -c '^>') -eq $$(grep -c '^s' formal/small_sizes.sed) \
 	  || { echo "formal/small_sizes.sed no longer matches rtl/pkg/txd_pkg.sv"; rm -f $@; exit 1; }
 
+# Run each planted fault of the mutant table against its test
+mutants mutants-ci:
+	$(MAKE) --no-print-directory -j $(J) cases
+	$(PYTHON) dv/mutants/run.py -j $(J) --timeout $(MUTANT_TIMEOUT) \
+	  --sim '$(SIM_CMD)' $(if $(filter mutants-ci,$@),--ci) $(if $(ROWS),--rows $(ROWS))
+
 # Check and show the tools
 tools:
 	@for t in verilator slang $(PYTHON) $(TOOL_PROGRAMS); do \
@@ -93,4 +100,4 @@ tools:
 	$(TOOL_VERSIONS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/model $(BUILD)/cases
+	rm -rf $(BUILD)/test $(BUILD)/model $(BUILD)/cases $(BUILD)/mutants

@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Mutant runner"""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import draw  # noqa: E402
+
+BUILD = os.path.join("build", "mutants")
+
+
+def copy_tree(folder):
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    for name in ("rtl", "dv"):
+        shutil.copytree(name, os.path.join(folder, name), symlinks=True,
+                        ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+
+    # Share the generated test cases
+    cases = os.path.abspath(os.path.join("build", "cases"))
+    if os.path.isdir(cases):
+        os.makedirs(os.path.join(folder, "build"), exist_ok=True)
+        os.symlink(cases, os.path.join(folder, "build", "cases"))
+
+
+def find_line(path, number, old):
+    """Return the line index holding the old text, or None if it is gone"""
+    with open(path) as f:
+        lines = f.read().splitlines(keepends=True)
+    if 0 < number <= len(lines) and lines[number - 1].strip() == old:
+        return lines, number - 1
+    same = [index for index, line in enumerate(lines) if line.strip() == old]
+    if len(same) == 1:
+        return lines, same[0]
+    return lines, None
+
+
+def apply_row(row, folder):
+    path = os.path.join(folder, row["file"])
+    if not os.path.exists(path):
+        return None
+    lines, index = find_line(path, int(row["line"]), row["old"])
+    if index is None:
+        return None
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    ending = "\n" if text.endswith("\n") else ""
+    lines[index] = indent + row["new"] + ending
+    with open(path, "w") as f:
+        f.writelines(lines)
+    return index + 1
+
+
+def test_entry(name, folder):
+    lists = glob.glob(os.path.join(folder, "dv", "unit", "*", "test.list"))
+    lists += glob.glob(os.path.join(folder, "dv", "top", "test.list"))
+    for listing in sorted(lists):
+        with open(listing) as f:
+            for line in f:
+                words = line.split("#", 1)[0].split()
+                if words and words[0] == name:
+                    files = os.path.join(os.path.dirname(listing), "files.f")
+                    return os.path.relpath(files, folder), words[1]
+    return None
+
+
+def build_check(test, folder, timeout):
+    """Elaborate the mutant with slang, so a bad edit is never counted as a kill"""
+    entry = test_entry(test, folder)
+    if entry is None:
+        return f"test {test} is in no test.list"
+    files, top = entry
+    try:
+        result = subprocess.run(["slang", "-q", "--top", top, "-f", files], cwd=folder,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "elaboration timed out"
+    if result.returncode != 0:
+        lines = (result.stdout + result.stderr).strip().splitlines()
+        return lines[0] if lines else f"slang exit code {result.returncode}"
+    return None
+
+
+def run_test(test, folder, sim, timeout):
+    """Run one test in a tree and return (outcome, detail)"""
+    command = [sys.executable, os.path.join("dv", "run_tests.py"), "--sim", sim, "-j", "1",
+               "--timeout", str(timeout), "--only", test]
+    try:
+        result = subprocess.run(command, cwd=folder, capture_output=True, text=True,
+                                timeout=timeout + 60)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"runner passed {timeout + 60} s"
+    for line in result.stdout.splitlines():
+        words = line.split(None, 1)
+        if not words or words[0] not in ("PASS", "FAIL", "KNOWN"):
+            continue
+        detail = words[1].split(":", 1)[1].strip() if ":" in words[1] else ""
+        if words[0] == "PASS":
+            return "passed", ""
+        if words[0] == "KNOWN":
+            return "known", detail
+        if re.search(r"timed out after", detail):
+            return "timeout", detail
+        return "failed", detail
+    output = (result.stdout + result.stderr).strip().splitlines()
+    return "error", output[-1] if output else f"runner exit code {result.returncode}"
+
+
+def run_row(row, sim, timeout, baseline):
+    folder = os.path.join(BUILD, f"{row['id']}-{row['test']}")
+    copy_tree(folder)
+    start = time.monotonic()
+
+    # Plant the fault
+    where = apply_row(row, folder)
+    if where is None:
+        return row, "gone", "old text not found", 0.0
+    detail = f"line {where}" if str(where) != row["line"] else ""
+    problem = build_check(row["test"], folder, timeout)
+    if problem:
+        return row, "build error", problem, time.monotonic() - start
+
+    # Run the row's test
+    if baseline.get(row["test"]) != "passed":
+        return row, "no baseline", f"{row['test']} fails without the mutant", 0.0
+    outcome, reason = run_test(row["test"], folder, sim, timeout)
+    reason = re.sub(r"; (build/test/\S+)$", lambda match: "; " + os.path.join(folder, match.group(1)), reason)
+    status = {"failed": "killed", "passed": "survived", "timeout": "time-out",
+              "known": "known failing", "error": "runner error"}[outcome]
+    if status == "survived" and row["waived"]:
+        status = "waived"
+    if detail:
+        reason = f"{reason} (moved to {detail})".strip()
+    return row, status, reason, time.monotonic() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim", required=True, help="simulator command with {files} {top} {seed} {args} {dir}")
+    parser.add_argument("--table", default=draw.TABLE)
+    parser.add_argument("--ci", action="store_true", help="run only the rows of units in CI")
+    parser.add_argument("--rows", nargs="+", metavar="ID", help="run only these rows")
+    parser.add_argument("-j", type=int, default=4, help="mutants run at once")
+    parser.add_argument("--timeout", type=float, default=600, help="wall seconds per test")
+    parser.add_argument("--keep", action="store_true", help="keep the mutant trees")
+    parser.add_argument("--test", help="run the rows against this test instead of their own")
+    options = parser.parse_args()
+    os.chdir(ROOT)
+
+    # Select rows
+    header, rows = draw.read_table(options.table)
+    if not rows:
+        sys.exit(f"no rows in {options.table}")
+    waived = [row for row in rows if row["waived"]]
+    if len(waived) > 2:
+        sys.exit(f"{len(waived)} rows waived, at most 2 may be")
+    for row in waived:
+        if not row["waived"].startswith("waived: ") or len(row["waived"]) < 20:
+            sys.exit(f"{row['id']}: a waiver reads 'waived: REASON'")
+    if options.ci:
+        units = (draw.header_value(header, "ci") or "").split()
+        rows = [row for row in rows if row["unit"] in units]
+    if options.rows:
+        missing = set(options.rows) - {row["id"] for row in rows}
+        if missing:
+            sys.exit("no such row: " + " ".join(sorted(missing)))
+        rows = [row for row in rows if row["id"] in options.rows]
+    if options.test:
+        rows = [dict(row, test=options.test) for row in rows]
+    print(f"running {len(rows)} mutants, {options.j} at a time")
+
+    # Check that each test passes without a mutant
+    baseline = {}
+    tests = sorted({row["test"] for row in rows})
+
+    def check(test):
+        base = os.path.join(BUILD, f"base-{test}")
+        copy_tree(base)
+        return run_test(test, base, options.sim, options.timeout)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.j)) as pool:
+        for test, (outcome, reason) in zip(tests, pool.map(check, tests)):
+            baseline[test] = outcome
+            print(f"baseline {test}: {outcome}{': ' + reason if reason else ''}", flush=True)
+
+    # Run every mutant
+    counts = {}
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.j)) as pool:
+        jobs = [pool.submit(run_row, row, options.sim, options.timeout, baseline) for row in rows]
+        for job in concurrent.futures.as_completed(jobs):
+            row, status, reason, seconds = job.result()
+            counts[status] = counts.get(status, 0) + 1
+            results.append((row, status, reason))
+            print(f"{row['id']} {status:13} {row['file']}:{row['line']} {row['operator']}, "
+                  f"{row['test']} ({seconds:.1f} s){': ' + reason if reason else ''}", flush=True)
+            if not options.keep and status in ("killed", "waived"):
+                shutil.rmtree(os.path.join(BUILD, f"{row['id']}-{row['test']}"), ignore_errors=True)
+
+    # Report
+    for status in ("build error", "gone"):
+        for row, got, reason in sorted(results, key=lambda item: item[0]["id"]):
+            if got == status:
+                print(f"{row['id']}: {status}, so the row leaves the table")
+    others = ", ".join(f"{count} {status}" for status, count in sorted(counts.items())
+                       if status not in ("killed", "survived"))
+    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived"
+          + (f" ({others})" if others else ""))
+    not_killed = sum(count for status, count in counts.items() if status not in ("killed", "waived"))
+    return 1 if not_killed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
