@@ -8,7 +8,7 @@ FLIST_txd_inline_top ?= rtl/txd_inline.f
 FLIST_txd_lookaside_top ?= rtl/txd_lookaside.f
 
 PYTHON ?= python3
-J ?= 4
+J ?= $(shell nproc)
 ONLY ?=
 TEST_TIMEOUT ?= 900
 MUTANT_TIMEOUT ?= 300

@@ -255,7 +255,7 @@ package txd_ref_pkg;
         REG_CTX_FLOWS:
         if (!committed) ctx_flows = data;
         else return 0;
-        REG_INT_STATUS, REG_INT_ENABLE, REG_WARP_CTRL, REG_ERR_FLOW, REG_FLOW_ADJ, REG_COMMIT: ;
+        REG_INT_STATUS, REG_INT_ENABLE, REG_WARP_CTRL, REG_FLOW_ADJ, REG_COMMIT: ;
         default: return 0;
       endcase
       return 1;

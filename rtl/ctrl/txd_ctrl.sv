@@ -5,9 +5,10 @@ module txd_ctrl
   import txd_regs_pkg::*;
   import txd_ctrl_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_units_init_done,
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_units_init_done,
+    output logic o_ready,
 
     // AXI4-Lite registers
     input  logic [  AXIL_ADDR_W-1:0] i_s_axil_awaddr,
@@ -273,6 +274,8 @@ module txd_ctrl
       .o_slot_flows       (slot_flows),
       .o_slot_segs        (slot_segs)
   );
+
+  assign o_ready = ready_r;
 
   // Sum the cluster statistics
   always_comb begin

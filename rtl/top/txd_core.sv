@@ -123,6 +123,9 @@ module txd_core
   logic fcm_init_done;
   logic l2_init_done;
   logic units_init_done;
+  logic block_ready;
+  logic master_rready;
+  logic master_bready;
 
   // Ingress to payload buffer
   logic pb_wr_valid;
@@ -462,7 +465,7 @@ module txd_core
       .i_m_axi_bid        (i_m_axi_bid),
       .i_m_axi_bresp      (i_m_axi_bresp),
       .i_m_axi_bvalid     (i_m_axi_bvalid),
-      .o_m_axi_bready     (o_m_axi_bready),
+      .o_m_axi_bready     (master_bready),
       .o_m_axi_arid       (o_m_axi_arid),
       .o_m_axi_araddr     (o_m_axi_araddr),
       .o_m_axi_arlen      (o_m_axi_arlen),
@@ -475,8 +478,13 @@ module txd_core
       .i_m_axi_rresp      (i_m_axi_rresp),
       .i_m_axi_rlast      (i_m_axi_rlast),
       .i_m_axi_rvalid     (i_m_axi_rvalid),
-      .o_m_axi_rready     (o_m_axi_rready)
+      .o_m_axi_rready     (master_rready)
   );
+
+  // Close the response channels until the block is ready. No request is issued
+  // before then, so no response can be waiting.
+  assign o_m_axi_rready = master_rready && block_ready;
+  assign o_m_axi_bready = master_bready && block_ready;
 
   // Merge error pulses of the units
   always_comb begin
@@ -508,6 +516,7 @@ module txd_core
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_units_init_done   (units_init_done),
+      .o_ready             (block_ready),
       .i_s_axil_awaddr     (i_s_axil_awaddr),
       .i_s_axil_awvalid    (i_s_axil_awvalid),
       .o_s_axil_awready    (o_s_axil_awready),
@@ -566,5 +575,14 @@ module txd_core
       .i_stat_ctx_writeback(stat_ctx_writeback),
       .i_stat_rebind       (stat_rebind)
   );
+
+`ifndef SYNTHESIS
+  a_no_early_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !block_ready |-> !o_m_axi_arvalid && !i_m_axi_rvalid)
+  else $error("txd_core: DRAM read before the block was ready");
+  a_no_early_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !block_ready |-> !o_m_axi_awvalid && !i_m_axi_bvalid)
+  else $error("txd_core: DRAM write before the block was ready");
+`endif
 
 endmodule

@@ -336,6 +336,8 @@ module tb_ref;
       $display("tb_ref: %0d DRAM lines, %0d error ranges", mem.lines.num(), lines);
       model = new(mem);
       if (!failed) program_slot("regs.txt", 0);
+      if (model.reg_write(REG_ERR_FLOW, 32'h8000_0000)) fail("write to the read-only ERR_FLOW accepted");
+      if (model.reg_write(REG_CONFIG, 32'h0)) fail("write to the read-only CONFIG accepted");
       if (!failed) run_traffic();
       if (!failed) compare();
       if (!failed) compare_states();
@@ -355,6 +357,7 @@ module tb_ref;
       check_counter("EXPECT_MALFORMED", CNT_MALFORMED);
       check_counter("EXPECT_INVALID_CTX", CNT_INVALID_CTX);
       check_counter("EXPECT_OVERSIZE", CNT_OVERSIZE);
+      check_counter("EXPECT_BYTES", CNT_BYTES_IN);
     end
     if (failed) $error("tb_ref failed");
     else $display("TEST PASSED");

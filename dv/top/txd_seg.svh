@@ -1,0 +1,51 @@
+// Segment item
+
+class txd_seg;
+
+  int unsigned flow_id;
+  int unsigned svc;
+  bit flow_start;
+  bit flow_end;
+  byte payload[$];
+  bit malformed;
+  bit from_case;
+
+  // Expected outcome flags set by a test
+  bit ctx_restart;
+  bit err_any;
+
+  // Filled in by the scoreboard
+  int unsigned seq;
+  longint unsigned accept_cycle;
+
+  function new(int unsigned flow_id = 0, int unsigned svc = 0, bit flow_start = 1'b0,
+               bit flow_end = 1'b0);
+    this.flow_id = flow_id;
+    this.svc = svc;
+    this.flow_start = flow_start;
+    this.flow_end = flow_end;
+  endfunction
+
+  function int unsigned length();
+    return payload.size();
+  endfunction
+
+  function logic [27:0] tuser();
+    return {flow_end, flow_start, 6'(svc), 20'(flow_id)};
+  endfunction
+
+  function string describe();
+    return $sformatf("flow %0d svc %0d start %0d end %0d len %0d", flow_id, svc, flow_start,
+                     flow_end, payload.size());
+  endfunction
+
+  function void fill_random(int unsigned length);
+    payload.delete();
+    for (int i = 0; i < length; i++) payload.push_back(byte'($urandom_range(255)));
+  endfunction
+
+  function void append_text(string text);
+    for (int i = 0; i < text.len(); i++) payload.push_back(byte'(text[i]));
+  endfunction
+
+endclass
