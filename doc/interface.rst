@@ -124,7 +124,7 @@ TKEEP must be contiguous from bit 0, and only the last beat may be partial. The 
 * A malformed packet has a beat whose TKEEP is not contiguous from bit 0, or a partial beat before TLAST. The bytes of each beat up to its highest set TKEEP bit are kept as received, holes included. The packet is not scanned, applies its flow flags, advances the flow's byte offset by its kept length, and is released with the malformed flag. It is counted in CNT_MALFORMED and raises INT_MALFORMED.
 * An oversize packet has more than 65,535 bytes. The first 65,535 bytes are kept and scanned, the rest are discarded, and the packet is released with the truncated flag. It is counted in CNT_OVERSIZE.
 
-The service class of a flow is taken from the segment that started it. Later segments' svc fields are ignored. Every segment advances its flow's byte offset by its kept length, whether it is scanned or not, except a segment released unscanned because its context set is held by write errors.
+The service class of a flow is taken from the segment that started it. Later segments' svc fields are ignored. Every segment advances its flow's byte offset, and its byte count since binding, by its kept length, whether it is scanned or not, except a segment released unscanned because its context set is held by write errors.
 
 Packet output
 -------------
@@ -522,7 +522,7 @@ A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 
    * - 3
      - Events sent
    * - 4
-     - Useful lane steps: steps that completed without an error
+     - Useful lane steps: steps that completed without a table read error or table error. A step whose match record could not be read still counts
    * - 5
      - Lanes issued
    * - 6
@@ -542,7 +542,7 @@ A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 
    * - 13
      - Context read errors
    * - 14
-     - Context write errors
+     - Context write errors: failed write attempts. A context whose write failed after its flow ended is written again at its next eviction, and each attempt counts
    * - 15
      - Malformed packets
    * - 16
