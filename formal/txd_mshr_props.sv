@@ -610,6 +610,9 @@ module txd_mshr_props
   logic                          resp_err_r [ L1_MSHRS];
   line_addr_t                    resp_line_r[ L1_MSHRS];
   logic                          resp_slot_r[ L1_MSHRS];
+  word_t                         wake_word_r[NUM_LANES] [LANE_THREADS];
+  logic                          wake_err_r [NUM_LANES] [LANE_THREADS];
+  logic                          wake_ok_r  [NUM_LANES] [LANE_THREADS];
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -628,6 +631,22 @@ module txd_mshr_props
         park_word_r[l][s4_entry[l]] <= s4_park_word[l];
       end
     end
+
+    // Latch the expected wake while the waiter is still listed
+    // The MSHR frees as its last waiter moves to the wake register and can take a new
+    // line before the front takes that wake, so the per-MSHR record is read here.
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int e = 0; e < LANE_THREADS; e++) begin
+        if (lane_valid[l][e]) begin
+          wake_word_r[l][e] <= resp_data_r[park_mshr_r[l][e]][park_word_r[l][e]*WORD_W+:WORD_W];
+          wake_err_r[l][e] <= resp_err_r[park_mshr_r[l][e]];
+          wake_ok_r[l][e] <= filled_r[l][e] && wake_active && wake_id == park_mshr_r[l][e]
+              && resp_line_r[park_mshr_r[l][e]] == park_line_r[l][e]
+              && resp_slot_r[park_mshr_r[l][e]] == park_slot_r[l][e];
+        end
+      end
+    end
+
     if (resp_take) begin
       resp_data_r[resp_id] <= i_l2_resp.data;
       resp_err_r[resp_id]  <= i_l2_resp.err;
@@ -715,16 +734,18 @@ module txd_mshr_props
 
     a_wake_recorded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_take[l] |-> wake_recorded_ok[l])
-    else $error("txd_mshr_props: lane %0d woke entry %0d that is not parked", l, o_wake[l].entry);
+    else
+      $error("txd_mshr_props: lane %0d woke entry %0d that is not parked", l,
+             $sampled(o_wake[l].entry));
 
     a_wake_word :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        wake_take[l] |-> o_wake[l].word == resp_data_r[park_mshr_r[l][o_wake[l].entry]][
-            park_word_r[l][o_wake[l].entry]*WORD_W+:WORD_W]
-        && o_wake[l].err == resp_err_r[park_mshr_r[l][o_wake[l].entry]]
-        && resp_line_r[park_mshr_r[l][o_wake[l].entry]] == park_line_r[l][o_wake[l].entry]
-        && resp_slot_r[park_mshr_r[l][o_wake[l].entry]] == park_slot_r[l][o_wake[l].entry])
-    else $error("txd_mshr_props: lane %0d woke entry %0d with another line", l, o_wake[l].entry);
+        wake_take[l] |-> wake_ok_r[l][o_wake[l].entry]
+        && o_wake[l].word == wake_word_r[l][o_wake[l].entry]
+        && o_wake[l].err == wake_err_r[l][o_wake[l].entry])
+    else
+      $error("txd_mshr_props: lane %0d woke entry %0d with another line", l,
+             $sampled(o_wake[l].entry));
 
     a_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_ok[l])

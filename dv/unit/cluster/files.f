@@ -21,4 +21,8 @@ rtl/cluster/txd_warp_sched.sv
 rtl/cluster/txd_win_fetch.sv
 rtl/cluster/txd_accept_out.sv
 rtl/cluster/txd_cluster.sv
+formal/txd_mshr_props.sv
+formal/txd_xpipe_addr_props.sv
+formal/txd_lane_queue_props.sv
+formal/txd_warp_sched_props.sv
 dv/unit/cluster/tb_cluster.sv
