@@ -6,6 +6,7 @@ module tb_l2;
   localparam int RANGE_LINES = 512;
   localparam line_addr_t RANGE_BASE = line_addr_t'(34'h1_0000);
   localparam line_addr_t MERGE_BASE = line_addr_t'(34'h2_0000);
+  localparam line_addr_t RACE_BASE = line_addr_t'(34'h3_0000);
   localparam int MAX_OUTSTANDING = 48;
   localparam int WATCHDOG = 400000;
 
@@ -430,6 +431,98 @@ module tb_l2;
     traffic_on = 1;
   endtask
 
+  // Offer one request on a port
+  task automatic offer(int p, line_addr_t line, logic s);
+    inject[p] = '{line: line, slot: s, tag: '0};
+    inject_valid[p] = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Wait until a line has been read from DRAM a number of times
+  task automatic wait_reads(line_addr_t line, int count);
+    int waited;
+    waited = 0;
+    while (!reads_of.exists(line) || reads_of[line] < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail($sformatf("line %h: DRAM read %0d never sent", line, count));
+        return;
+      end
+    end
+  endtask
+
+  // Pulse the sweep of one slot and wait for its done pulse
+  task automatic sweep_now(logic s);
+    int waited;
+    @(negedge clk);
+    sweep <= 1'b1;
+    sweep_slot <= s;
+    @(negedge clk);
+    sweep <= 1'b0;
+    waited = 0;
+    while (!sweep_done) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail($sformatf("no sweep done pulse for slot %0d", s));
+        return;
+      end
+    end
+  endtask
+
+  function automatic void expect_reads(string what, line_addr_t line, int count);
+    int seen;
+    seen = reads_of.exists(line) ? reads_of[line] : 0;
+    if (seen != count) begin
+      fail($sformatf("%s: %0d DRAM reads of line %h, expected %0d", what, seen, line, count));
+    end
+  endfunction
+
+  // Sweep while misses are still out in DRAM
+  // A sweep of the other slot must leave a pending miss open to merges, and its fill is
+  // cached. A sweep of the miss's own slot detaches it, so a later request of that line
+  // reads DRAM again and gets the new version, and the old fill is never installed.
+  task automatic sweep_race_phase();
+    line_addr_t kept;
+    line_addr_t dropped;
+    kept = RACE_BASE;
+    dropped = RACE_BASE + line_addr_t'(1);
+    $display("[%0d] sweeps with misses in flight", cycle);
+    traffic_on = 0;
+    wait_drain("before sweep race");
+    dram_extra = 200;
+
+    // Sweep slot 1 under a slot 0 miss
+    offer(0, kept, 1'b0);
+    wait_reads(kept, 1);
+    sweep_now(1'b1);
+    offer(1, kept, 1'b0);
+    wait_drain("merge across a sweep");
+    expect_reads("request after a sweep of the other slot", kept, 1);
+    offer(0, kept, 1'b0);
+    wait_drain("hit across a sweep");
+    expect_reads("hit after a sweep of the other slot", kept, 1);
+    $display("[%0d] other-slot sweep: line %h read once", cycle, kept);
+
+    // Sweep slot 0 under its own miss
+    offer(0, dropped, 1'b0);
+    wait_reads(dropped, 1);
+    version++;
+    sweep_now(1'b0);
+    min_version[0] = version;
+    offer(1, dropped, 1'b0);
+    wait_drain("miss after a sweep of its slot");
+    expect_reads("request after a sweep of its own slot", dropped, 2);
+    offer(0, dropped, 1'b0);
+    wait_drain("hit after the new fill");
+    expect_reads("hit after the new fill", dropped, 2);
+    $display("[%0d] own-slot sweep: line %h read again after the sweep", cycle, dropped);
+
+    dram_extra = 0;
+    traffic_on = 1;
+  endtask
+
   // Reset in mid-traffic, then offer a request in the first cycle after it
   task automatic reset_phase();
     $display("[%0d] reset during traffic", cycle);
@@ -497,6 +590,7 @@ module tb_l2;
       sweep_phase(1'b1);
       sweep_phase(1'b0);
     end
+    if (mode == "sweep_race") sweep_race_phase();
     if (mode == "all" || mode == "stall") begin
       $display("[%0d] heavy response backpressure", cycle);
       ready_percent = 15;

@@ -724,6 +724,81 @@ module tb_xpipe;
     n_same_line_rounds++;
   endtask
 
+  // Reset just after a fill, then miss in the first cycle after the reset
+  // The filled MSHR is the lowest one, so the new miss is allocated to it again. The
+  // lane must get exactly one wake, with the word of the new line.
+  task automatic reset_fill_round(int round);
+    int t;
+    int old_state;
+    int new_state;
+    logic [39:0] addr;
+    string key;
+    int wakes_before;
+    int waited;
+    t = 0;
+    old_state = (2 * round) % (1 << table_state_bits[t]);
+    new_state = (2 * round + 1) % (1 << table_state_bits[t]);
+
+    // Miss on one lane and wait for its fill
+    step_table[0][0] = t;
+    step_state[0][0] = old_state;
+    step_class[0][0] = $urandom_range((1 << table_row_shift[t]) - 1);
+    has_step[0][0] = 1;
+    addr = entry_addr(t, old_state, step_class[0][0]);
+    key = line_key(table_slot[t], addr);
+    fill_taken_at.delete(key);
+    policy = POLICY_DIRECTED;
+    step();
+    policy = POLICY_IDLE;
+    waited = 0;
+    while (!fill_taken_at.exists(key)) begin
+      step();
+      waited++;
+      if (waited > 2000) begin
+        fail($sformatf("round %0d: fill of line %s never taken", round, key));
+        return;
+      end
+    end
+    run(round % 4);
+
+    // Reset with a new step ready on the same lane
+    @(negedge clk);
+    rst_n = 1'b0;
+    issue_valid = '0;
+    l2_resp_valid = 1'b0;
+    l2_req_ready = 1'b0;
+    wake_ready = '0;
+    l1_clear = 1'b0;
+    clear_model();
+    repeat (3) begin
+      cycle++;
+      @(negedge clk);
+      if (result_valid != '0 || wake_valid != '0 || l2_req_valid || l2_resp_ready) begin
+        fail("output valid or fill ready during reset");
+      end
+    end
+    rst_n = 1'b1;
+    n_resets++;
+    step_table[0][0] = t;
+    step_state[0][0] = new_state;
+    step_class[0][0] = $urandom_range((1 << table_row_shift[t]) - 1);
+    has_step[0][0] = 1;
+    wakes_before = n_wakes;
+    policy = POLICY_DIRECTED;
+    check_after_negedge();
+    policy = POLICY_IDLE;
+
+    // Expect one wake for the new miss
+    drain(5000);
+    if (has_step[0][0]) begin
+      fail($sformatf("round %0d: step issued after the reset never ended", round));
+    end
+    if (n_wakes != wakes_before + 1) begin
+      fail($sformatf("round %0d: %0d wakes after the reset, expected 1", round,
+                     n_wakes - wakes_before));
+    end
+  endtask
+
   function automatic bit steps_left();
     for (int l = 0; l < LANES; l++) begin
       for (int e = 0; e < ENTRIES; e++) begin
@@ -799,6 +874,7 @@ module tb_xpipe;
       "fill_race": l2 = new(1, 8, 30, 100);
       "error": l2 = new(1, 40, 40, 80);
       "clear": l2 = new(4, 30, 0, 100);
+      "reset_fill": l2 = new(20, 40, 0, 100);
       default: begin
         l2 = new(1, 1, 0, 100);
         fail($sformatf("unknown mode %s", mode));
@@ -900,6 +976,13 @@ module tb_xpipe;
           drain(20000);
         end
         require_cover("clear", n_clears);
+      end
+      "reset_fill": begin
+        build_tables(1, 6, 6, 4, 4, 0);
+        wake_percent = 100;
+        for (int round = 0; round < 16; round++) reset_fill_round(round);
+        require_cover("reset", n_resets);
+        require_cover("parked", n_parked);
       end
       default: ;
     endcase
