@@ -1,0 +1,110 @@
+Design review
+=============
+
+The architecture was reviewed before any design work by reviewers who had no part in it and got only the requirements and the plan. Each finding below is a failing case that they worked through the plan. The table gives the fix now in the design and the test or run that covers it. A case that was raised by reading the plan again later is listed after the first round.
+
+First round
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Lanes that lose a bank conflict or miss throw their window away, so a cluster gets about 6 bytes per 16-byte fetch and two fetch ports cap the chip near 48 useful steps per cycle.
+     - high
+     - Each thread entry keeps its own window and pages, and a window is fetched only when used up. The default switch threshold is high so slots re-form often.
+     - ``cluster_utilization`` measures lane utilization with the windows kept per thread; a check of one fetch per 16 steps is not yet written
+   * - DR-2
+     - Segment N finishes scanning but its match-list walk misses in the L2, and a 1-byte segment N+1 of the same flow finishes with no events and is released first.
+     - high
+     - The match unit emits a done token behind the last event of each segment, and the egress releases a packet only on its token.
+     - ``top_dr2``, ``match_directed``
+   * - DR-3
+     - A window at offset 250 spans two pages, but the thread kept only the first page, so later bytes are read from the wrong page.
+     - high
+     - The thread entry keeps its current and next page, the link is read one stage ahead, and row r of page p is in bank (4p + r) mod 16.
+     - ``top_dr3``, ``cluster_long_pages``
+   * - DR-4
+     - Segment N's completion markers are still in the match unit when N+1 starts, and group 1's event at offset 10 of N+1 leaves before group 0's parked event at offset 3 of N.
+     - high
+     - A segment start record reaches the match unit before the segment's threads exist and resets the flow's positions, and records carry the segment sequence.
+     - ``top_dr4``, ``match_directed``
+   * - DR-5
+     - Group 0's head at offset 10 is still reading its rule IDs while group 0 has stepped to 40, and group 1's event at 20 leaves first. Ties and the wrapping flow offset are also open.
+     - high
+     - A true merge on list heads with key (segment, offset), an unresolved head blocks its flow, ties go to the lower group index, and the flow offset is only reported. The byte-limit count saturates.
+     - ``top_dr5``, ``match_directed``, ``match_ties``; the wrap of the 32-bit flow offset is not yet tested
+   * - DR-6
+     - A flow end frees a context that holds the next connection's pending segment, or a flow start at arrival overwrites a scanning context.
+     - high
+     - Pending lists live in the ingress, flow_start applies at its segment's start and flow_end at its segment's finish.
+     - ``top_dr6``
+   * - DR-7
+     - A context read error loses the pending list and leaks the slot's flow count, so that slot never retires.
+     - high
+     - Pending lists live in the ingress. A read error restarts the flow on the active slot, latches the flow ID and offers a count-correction register. A write error keeps the context resident and pinned until the flow ends.
+     - ``top_ctx_err``, ``top_dr7_wb_err``, ``fcm_ctx_read_err``, ``fcm_ctx_write_err``
+   * - DR-8
+     - No slot is active between reset and the first COMMIT, so an early packet binds to an unloaded slot 0.
+     - medium
+     - The packet input stays closed until the first COMMIT, and AXI4-Lite opens when the block is ready.
+     - ``top_dr8``, ``top_reset``
+   * - DR-9
+     - Little's law over 2,048 pages gives at most 14.9 cycles per byte for the slower group, not 16.
+     - medium
+     - The budget was corrected, and the step loop's share is kept near 10 cycles per byte.
+     - not yet covered: the throughput test that reports buffer occupancy is not written
+   * - DR-10
+     - The bank arbitration stage would hold the hash, decode, 32-input arbiter, winner select and fan-out, 2.2 to 2.5 ns of a 2.5 ns cycle.
+     - medium
+     - The bank hash is computed in the address stage from per-field hashes, with the hash of the table base computed when the descriptor is written.
+     - not yet covered: no synthesis run of the full block is in the repository
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-11
+     - A reset does not clear the DRAM context array. A flow written back valid before the reset is resumed afterwards at its old state under a newly committed rule set, and its end decrements a slot count it never incremented.
+     - high
+     - The first COMMIT after reset writes the whole context array invalid before the input opens. CTX_FLOWS sizes the array.
+     - not yet covered
+   * - DR-12
+     - A flow that closes without payload cannot carry flow_end, so its slot's flow count never reaches zero and the next COMMIT is refused for good.
+     - high
+     - A zero-length packet is a legal segment that takes its place in the flow's order, applies its flow flags and is released as one empty beat.
+     - ``top_zero_len``
+   * - DR-13
+     - With L1-resident tables and mostly non-matching traffic, half of all steps read the start state's row, which is one line in one bank, so lane utilization falls far below 70%.
+     - high
+     - Not yet fixed. The proposed fix is a per-lane copy of each group's start-state row, loaded at COMMIT.
+     - not yet covered
+   * - DR-14
+     - A read error while COMMIT loads the class maps leaves wrong classes in the lanes, and the slot is activated anyway.
+     - high
+     - A read error fails the COMMIT: the slot returns to FREE, the old slot stays active and the epoch is unchanged.
+     - not yet covered
+   * - DR-15
+     - AXI reads outstanding at a reset of the block alone return later and are taken as data for new reads with the same ID.
+     - high
+     - The DRAM port must be reset with the block, as the interface document states.
+     - not testable in simulation beyond the rule itself, because the testbench resets its DRAM model with the block
+   * - DR-16
+     - Contexts held by write errors fill every way of a set, the flows that map to it wait, their segments fill the payload buffer and all traffic stops.
+     - high
+     - A segment whose context set is held entirely by write errors is released unscanned, in order, with err.
+     - ``fcm_ctx_write_err_set``

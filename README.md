@@ -1,0 +1,88 @@
+# Texoma-DFA
+
+Texoma-DFA is a multithreaded DFA regular-expression scan engine for a 100 Gb/s intrusion-prevention processor. SIMT clusters of 32 lanes walk DFA transition tables held in DRAM, one byte per lane step, behind a per-cluster L1, a shared L2 and an AXI4 DRAM master. A flow context manager keeps the state of up to 2^20 flows with up to four rule groups each, and a match unit turns accepting states into match events in per-flow order. Two rule-set versions are resident for hitless update. The inline variant takes packets on AXI4-Stream and releases each one, after its scan, with a verdict.
+
+```
+ AXI4-Stream in                                      AXI4-Stream out, events
+      |                                                        ^
+      v                                                        |
+ +----------+  rows  +-------------+  rows  +------------------+--+
+ | ingress  |------->| payload buf |------->| egress (inline)     |
+ +----------+        +-------------+        +---------------------+
+   | start ^ finish        | windows                  ^ events, done tokens
+   v       |               v                          |
+ +--------------+   +--------------------------+   +-------+
+ | flow context |-->| clusters: lane queues,   |-->| match |
+ | manager      |   | warp scheduler, operand  |   | unit  |
+ +--------------+   | collector, transition    |   +-------+
+   | contexts       | pipeline, L1, MSHRs      |       | match records
+   |                +--------------------------+       |
+   |                            | lines                v
+   |                +-------------------------------------+
+   |                | L2, 8 banks                         |
+   v                +-------------------------------------+
+ +-----------------------------------+    +----------------------+
+ | AXI4 DRAM master, 128 read tags   |    | control, AXI4-Lite   |
+ +-----------------------------------+    +----------------------+
+```
+
+## Features
+
+These are built and run in the tests listed under Results:
+
+- The inline top level `txd_inline_top` with its final ports, built around `txd_core`, which holds every unit the lookaside variant will share. The test build has one cluster; the shipped build has four and passes lint and elaboration.
+- Ingress with 256-byte pages, a 4,096-entry pending-flow table that is the per-flow segment lock, and backpressure. Zero-length, malformed and oversize packets are released in order with their flags.
+- Flow context manager with an 8,192-entry context cache, DRAM write-back, version binding and rebinding after a byte limit, and thread allocation by lane credits. The first COMMIT after reset clears the DRAM context array.
+- Clusters with 32 thread entries per lane, eight warp slots with threshold switching and an oldest-first fallback, per-thread windows, a six-stage step loop through a 64-bank L1 with same-word broadcast, and 32 MSHRs with lane-waiter merging.
+- An eight-bank L2 with MSHRs that merge requests from every requester, and an AXI4 master with a shared pool of 128 read tags.
+- A match unit that merges the events of a flow's groups into nondecreasing end-offset order and emits a done token per segment, so packets are released in per-flow arrival order.
+- Control with the full register map, a commit sequencer that loads the byte-class maps into every lane, slot retirement, interrupts and statistics counters. The C register header is `sw/txd_regs.h`.
+
+The lookaside variant is not built yet.
+
+## Layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | RTL, one folder per unit; `rtl/txd_inline.f` lists the inline build |
+| `dv/` | Unit and top-level testbenches, reference model, table builder and test cases, mutant table |
+| `formal/` | SymbiYosys proofs and their property modules |
+| `model/` | Murphi protocol models |
+| `doc/` | Specification, interface, verification plan, protocol models, design review |
+| `sw/` | Register header |
+| `tools/` | Commands of the simulator and synthesis tools, and their versions (`tools/README.rst`) |
+
+## Building and testing
+
+The test command is `make ci`, which runs `make lint`, `make test` and `make elab`. `.ci/run` installs what is missing and calls it.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped build |
+| `make test` | Every unit and top-level test (`ONLY="name ..."` picks some, `J=n` sets the parallel runs) |
+| `make elab` | The synthesis tool's check for latches, loops and bad drivers |
+| `make model` | The Murphi models (needs the `rumur` package), outside CI |
+| `make formal` | The SymbiYosys proofs, outside CI |
+| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, outside CI |
+
+The simulator, synthesis tool and their versions are described in `tools/README.rst`.
+
+## Results
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Lane utilization, one cluster, L1-resident tables | 72.5% useful of the issue slots | 70% | `make test ONLY=cluster_utilization` |
+| Longest wait of a ready thread for issue, one cluster | 47 cycles | 4,096 cycles | `make test ONLY=cluster_utilization` |
+| Match unit intake | 0.98 records per offered cycle | about 1 per cycle | `make test ONLY=match_intake_rate` |
+| Throughput on the top level | not measured yet | 62.5 useful steps per cycle | |
+
+## Known issues
+
+Each line is a test that fails, a target that is missed or a feature that is not built yet.
+
+- The lookaside variant (`txd_lookaside_top`, descriptor rings and DMA) is not built.
+- The throughput and top-level utilization targets are not measured yet, and the four-cluster build is not simulated.
+- The step loop of a warp slot takes seven cycles in the cluster, one more than the six the specification states, because the slot pick and class-RAM addressing take a cycle after write-back. Eight slots still keep issue at one warp per cycle.
+- With L1-resident tables and mostly non-matching traffic, start-state rows concentrate on few L1 banks and can cap lane utilization below the target. The proposed per-lane start-row copy is not built.
+- Coverage, mutants and formal proofs are not yet part of CI.
+- No synthesis or layout run of the block is in the repository yet (`make synth`, `make pnr`).
