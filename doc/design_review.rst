@@ -82,7 +82,7 @@ Second reading
      - A reset does not clear the DRAM context array. A flow written back valid before the reset is resumed afterwards at its old state under a newly committed rule set, and its end decrements a slot count it never incremented.
      - high
      - The first COMMIT after reset writes the whole context array invalid before the input opens. CTX_FLOWS sizes the array.
-     - not yet covered
+     - ``top_stale_ctx``, ``top_stale_ctx_reset``
    * - DR-12
      - A flow that closes without payload cannot carry flow_end, so its slot's flow count never reaches zero and the next COMMIT is refused for good.
      - high
@@ -97,7 +97,7 @@ Second reading
      - A read error while COMMIT loads the class maps leaves wrong classes in the lanes, and the slot is activated anyway.
      - high
      - A read error fails the COMMIT: the slot returns to FREE, the old slot stays active and the epoch is unchanged.
-     - not yet covered
+     - ``top_commit_err``
    * - DR-15
      - AXI reads outstanding at a reset of the block alone return later and are taken as data for new reads with the same ID.
      - high
@@ -107,4 +107,4 @@ Second reading
      - Contexts held by write errors fill every way of a set, the flows that map to it wait, their segments fill the payload buffer and all traffic stops.
      - high
      - A segment whose context set is held entirely by write errors is released unscanned, in order, with err.
-     - ``fcm_ctx_write_err_set``
+     - ``fcm_ctx_write_err_set``; ``top_pinned_set`` fails today, because the refused segment's start record takes the context index of a held flow and resets that flow's merge state

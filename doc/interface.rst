@@ -628,3 +628,116 @@ Requests that meet
      - Applied in the order the AXI4-Lite port accepted them
    * - INT_STATUS write-one-to-clear in the same cycle as a new event of the same cause
      - The bit stays set
+
+Lookaside variant
+-----------------
+
+The lookaside top level, ``txd_lookaside_top``, is specified here and is not built yet. It shares the core of the inline variant and replaces the stream ports with descriptor rings in host memory. Its ports are those of ``txd_inline_top`` without the three AXI4-Stream interfaces, plus a second AXI4 master, ``o_m_dma_*`` and ``i_m_dma_*``, with 6-bit IDs, 40-bit addresses and 512-bit data. The block reads descriptors and payload and writes completion records through this master.
+
+You post 32-byte descriptors to a submission ring and write its tail register. The block fetches each descriptor, reads the payload by DMA into the payload buffer and scans it as one segment, exactly as an inline packet. A flow's descriptors are scanned and completed in ring order.
+
+.. list-table:: Descriptor
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [39:0]
+     - Payload address
+   * - [71:40]
+     - Payload length in bytes
+   * - [91:72]
+     - Flow ID
+   * - [97:92]
+     - Service class
+   * - [98]
+     - flow_start
+   * - [99]
+     - flow_end
+   * - [127:100]
+     - Zero
+   * - [191:128]
+     - Cookie, returned in the segment record
+   * - [255:192]
+     - Zero
+
+A length of zero is legal and behaves as a zero-length inline packet, so it can carry flow_end. A length above 65,535 is refused: the segment is not scanned and its segment record carries the length error. A DMA read error on the payload gives a segment record with the DMA error, and the segment is not scanned.
+
+The block writes one 32-byte record per event and one segment record per segment to the completion ring, in the order of the flow's events, each with a phase bit that flips on every pass through the ring. A segment record is written after the segment's last event record. A full completion ring stalls the writer, and no record is dropped.
+
+.. list-table:: Completion records
+   :header-rows: 1
+
+   * - Bits
+     - Event record
+     - Segment record
+   * - [0]
+     - Phase
+     - Phase
+   * - [1]
+     - 0
+     - 1
+   * - [127:2]
+     - Bits [127:2] of the event record of the inline variant
+     - [17:2] match count, [18] err, [19] rescan, [20] length error, [21] DMA error, [41:22] flow ID, [57:42] epoch, [58] slot
+   * - [191:128]
+     - Cookie of the segment
+     - Cookie of the segment
+   * - [255:192]
+     - Zero
+     - Zero
+
+The rings are set up by these registers, which the lookaside variant adds to the register map. Ring bases are aligned to 64 bytes and ring sizes are powers of two from 16 to 65,536 entries.
+
+.. list-table:: Ring registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Description
+   * - 0x0200
+     - SQ_BASE_LO
+     - RW
+     - Submission ring base [31:6]
+   * - 0x0204
+     - SQ_BASE_HI
+     - RW
+     - [7:0] submission ring base [39:32]
+   * - 0x0208
+     - SQ_SIZE
+     - RW
+     - [4:0] log2 of the entries
+   * - 0x020C
+     - SQ_TAIL
+     - RW
+     - Next entry you will write
+   * - 0x0210
+     - SQ_HEAD
+     - RO
+     - Next entry the block will fetch
+   * - 0x0220
+     - CQ_BASE_LO
+     - RW
+     - Completion ring base [31:6]
+   * - 0x0224
+     - CQ_BASE_HI
+     - RW
+     - [7:0] completion ring base [39:32]
+   * - 0x0228
+     - CQ_SIZE
+     - RW
+     - [4:0] log2 of the entries
+   * - 0x022C
+     - CQ_HEAD
+     - RW
+     - Next entry you will read
+   * - 0x0230
+     - CQ_TAIL
+     - RO
+     - Next entry the block will write
+   * - 0x0234
+     - CQ_IRQ
+     - RW
+     - [15:0] records per interrupt, [31:16] longest delay in units of 64 cycles
+
+The completion interrupt (INT_STATUS bit 10) is raised when CQ_IRQ[15:0] records have been written since the last one, or when a record has waited CQ_IRQ[31:16] x 64 cycles.
