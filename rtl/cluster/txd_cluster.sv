@@ -66,6 +66,8 @@ module txd_cluster
   entry_t                     ready_entry       [NUM_LANES];
   logic    [   NUM_LANES-1:0] pop;
   logic    [   NUM_LANES-1:0] pick_valid;
+  logic    [   NUM_LANES-1:0] pick_again;
+  logic    [   NUM_LANES-1:0] s6_stay;
   entry_t                     pick_entry        [NUM_LANES];
   logic    [   NUM_LANES-1:0] credit_return;
 
@@ -204,8 +206,10 @@ module txd_cluster
         .i_create           (i_create),
         .i_class_wr_valid   (i_class_wr_valid),
         .i_class_wr         (i_class_wr),
-        .i_pick_valid       (pick_valid[l]),
+        .i_pick_valid       (pick_valid[l] && !pick_again[l]),
+        .i_pick_again       (pick_again[l]),
         .i_pick_entry       (pick_entry[l]),
+        .i_s0_stay          (s6_stay[l]),
         .o_issue_valid      (issue_valid[l]),
         .o_issue            (issue[l]),
         .o_issue_last_byte  (issue_last_byte[l]),
@@ -247,6 +251,7 @@ module txd_cluster
         .i_switch_out       (switch_out),
         .o_s6_valid         (s6_valid[l]),
         .o_s6_entry         (s6_entry[l]),
+        .o_s6_stay          (s6_stay[l]),
         .i_wake_valid       (wake_valid[l]),
         .o_wake_ready       (wake_ready[l]),
         .i_wake             (wake[l]),
@@ -295,6 +300,7 @@ module txd_cluster
       .i_lane_ready_entry(ready_entry),
       .o_pop             (pop),
       .o_pick_valid      (pick_valid),
+      .o_pick_again      (pick_again),
       .o_pick_entry      (pick_entry),
       .i_stay            (stay),
       .o_s5_mask         (s5_mask),

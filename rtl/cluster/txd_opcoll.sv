@@ -18,7 +18,9 @@ module txd_opcoll
     input class_wr_t i_class_wr,
 
     input  logic                      i_pick_valid,
+    input  logic                      i_pick_again,
     input  entry_t                    i_pick_entry,
+    input  logic                      i_s0_stay,
     output logic                      o_issue_valid,
     output issue_t                    o_issue,
     output logic                      o_issue_last_byte,
@@ -67,6 +69,8 @@ module txd_opcoll
 
   // S0 stage
   logic                          s0_valid_r;
+  logic                          s0_again_r;
+  svec_t                         s5_wsvec_r;
   entry_t                        s0_entry_r;
   svec_t                         s0_svec_r;
   addr_t                         s0_table_base_r;
@@ -83,6 +87,11 @@ module txd_opcoll
   logic                          issue_window_last_r;
   logic       [STATE_BITS_W-1:0] issue_state_bits_r;
 
+  logic                          pick_any;
+  logic       [       POS_W-1:0] pick_pos;
+  offset_t                       pick_offset;
+  svec_t                         s0_svec;
+  logic                          s0_issue;
   svec_t                         pick_svec;
   logic       [             7:0] pick_byte;
   logic       [    WINDOW_W-1:0] pick_window;
@@ -91,14 +100,19 @@ module txd_opcoll
   logic       [  NUM_VSLOTS-1:0] class_re;
   logic       [  NUM_VSLOTS-1:0] class_we;
 
-  // Select the byte under the window position
+  // Select the byte under the window position. A lane picked again in its
+  // write-back cycle is read one byte ahead, because it issues only if that
+  // step is taken and the position then moves on by one.
+  assign pick_any    = i_pick_valid || i_pick_again;
   assign pick_svec   = svec_r[i_pick_entry];
   assign pick_window = window_r[i_pick_entry];
-  assign pick_byte   = pick_window[8*pos_r[i_pick_entry]+:8];
+  assign pick_pos    = pos_r[i_pick_entry] + POS_W'(i_pick_again);
+  assign pick_offset = pick_svec.offset + offset_t'(i_pick_again);
+  assign pick_byte   = pick_window[8*pick_pos+:8];
 
   // Class RAMs, one per version slot
   for (genvar v = 0; v < NUM_VSLOTS; v++) begin : g_class
-    assign class_re[v] = i_pick_valid && (pick_svec.slot == 1'(v));
+    assign class_re[v] = pick_any && (pick_svec.slot == 1'(v));
     assign class_we[v] = i_class_wr_valid && (i_class_wr.slot == 1'(v));
 
     txd_ram_1r1w #(
@@ -119,23 +133,33 @@ module txd_opcoll
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
+      s0_again_r <= 1'b0;
     end else begin
-      s0_valid_r <= i_pick_valid;
+      s0_valid_r <= pick_any;
+      s0_again_r <= i_pick_again;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_pick_valid) begin
+    if (pick_any) begin
       s0_entry_r       <= i_pick_entry;
       s0_svec_r        <= pick_svec;
       s0_table_base_r  <= table_base_r[i_pick_entry];
       s0_row_shift_r   <= row_shift_r[i_pick_entry];
       s0_base_hash_r   <= base_hash_r[i_pick_entry];
-      s0_last_byte_r   <= (pick_svec.offset + 1'b1) == len_r[i_pick_entry];
-      s0_window_last_r <= pos_r[i_pick_entry] == POS_W'(WINDOW_BYTES - 1);
+      s0_last_byte_r   <= (pick_offset + 1'b1) == len_r[i_pick_entry];
+      s0_window_last_r <= pick_pos == POS_W'(WINDOW_BYTES - 1);
       s0_state_bits_r  <= state_bits_r[i_pick_entry];
     end
   end
+
+  // Bypass the state written back in the pick cycle
+  always_ff @(posedge i_clk) begin
+    s5_wsvec_r <= i_s5_wsvec;
+  end
+
+  assign s0_svec  = s0_again_r ? s5_wsvec_r : s0_svec_r;
+  assign s0_issue = s0_valid_r && (!s0_again_r || i_s0_stay);
 
   // Select the group's class from the row
   assign s0_class_row = class_row[s0_svec_r.slot];
@@ -144,14 +168,14 @@ module txd_opcoll
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
     end else begin
-      issue_valid_r <= s0_valid_r;
+      issue_valid_r <= s0_issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s0_valid_r) begin
+    if (s0_issue) begin
       issue_r.entry       <= s0_entry_r;
-      issue_r.svec        <= s0_svec_r;
+      issue_r.svec        <= s0_svec;
       issue_r.cls         <= s0_class_row[CLASS_W*s0_svec_r.group+:CLASS_W];
       issue_r.table_base  <= s0_table_base_r;
       issue_r.row_shift   <= s0_row_shift_r;
@@ -242,6 +266,23 @@ module txd_opcoll
       i_pick_valid |-> !(i_s5_we && i_s5_entry == i_pick_entry)
       && !(i_win_valid && i_win_entry == i_pick_entry))
   else $error("txd_opcoll: picked entry written in the read cycle");
+  a_again_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_pick_valid && i_pick_again))
+  else $error("txd_opcoll: pick and repeat pick together");
+  a_again_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick_again && i_s5_we |-> i_s5_entry == i_pick_entry)
+  else $error("txd_opcoll: lane picked again for another entry");
+  a_again_bypass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick_again ##1 i_s0_stay |-> $past(i_s5_we) && (s0_entry_r == $past(i_s5_entry)))
+  else $error("txd_opcoll: lane issued again without its write-back");
+  a_again_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick_again |-> !(i_win_valid && i_win_entry == i_pick_entry)
+      && !(i_wake_we && i_wake_entry == i_pick_entry))
+  else $error("txd_opcoll: lane picked again while its entry is written");
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module txd_warp_sched
     output logic   [NUM_LANES-1:0] o_pop,
 
     output logic   [NUM_LANES-1:0] o_pick_valid,
+    output logic   [NUM_LANES-1:0] o_pick_again,
     output entry_t                 o_pick_entry[NUM_LANES],
 
     input  logic [NUM_LANES-1:0] i_stay,
@@ -39,6 +40,8 @@ module txd_warp_sched
   logic        [         AGE_W-1:0] slot_age_r          [NUM_WARP_SLOTS];
 
   logic        [NUM_WARP_SLOTS-1:0] empty_bits;
+  logic        [NUM_WARP_SLOTS-1:0] waiting_bits;
+  logic        [NUM_WARP_SLOTS-1:0] again_bits;
   logic        [NUM_WARP_SLOTS-1:0] ready_bits;
   logic        [NUM_WARP_SLOTS-1:0] flight_bits;
   logic                             form_go;
@@ -53,6 +56,7 @@ module txd_warp_sched
   logic        [       WSLOT_W-1:0] rr_slot;
   logic                             rr_valid;
   logic                             pick_go;
+  logic                             pick_again;
   logic        [       WSLOT_W-1:0] pick_slot;
   logic                             use_oldest;
 
@@ -80,11 +84,22 @@ module txd_warp_sched
 
   always_comb begin
     for (int s = 0; s < NUM_WARP_SLOTS; s++) begin
-      empty_bits[s]  = slot_state_r[s] == SLOT_EMPTY;
-      ready_bits[s]  = slot_state_r[s] == SLOT_READY;
-      flight_bits[s] = slot_state_r[s] == SLOT_FLIGHT;
+      empty_bits[s]   = slot_state_r[s] == SLOT_EMPTY;
+      waiting_bits[s] = slot_state_r[s] == SLOT_READY;
+      flight_bits[s]  = slot_state_r[s] == SLOT_FLIGHT;
     end
   end
+
+  // Offer the slot in write-back for its next step when no other slot waits.
+  // Its lanes are picked before their results are decoded, and the lanes
+  // that leave the warp are dropped from the issue one cycle later. Slots
+  // that already wait go first because a switch-out cancels the whole pick.
+  always_comb begin
+    again_bits = '0;
+    again_bits[s5_slot] = s5_valid && !(|waiting_bits);
+  end
+
+  assign ready_bits = waiting_bits | again_bits;
 
   // Form a warp in the lowest empty slot. A warp smaller than the threshold
   // is formed only when at most one slot waits to issue, so that the next
@@ -101,7 +116,8 @@ module txd_warp_sched
 
   assign form_go = (|empty_bits) && (|i_lane_ready)
       && ((int'(lanes_ready_count_r) >= int'(i_warp_threshold))
-      || (((ready_bits & (ready_bits - 1'b1)) == '0) && (|flight_bits)) || (!(|ready_bits) && (lanes_ready_count_r <= lanes_ready_count_q)));
+      || (((waiting_bits & (waiting_bits - 1'b1)) == '0) && (|flight_bits))
+      || (!(|waiting_bits) && (lanes_ready_count_r <= lanes_ready_count_q)));
   assign o_pop = form_go ? i_lane_ready : '0;
 
   always_ff @(posedge i_clk) begin
@@ -135,10 +151,13 @@ module txd_warp_sched
   assign pick_go     = rr_valid;
   assign pick_slot   = use_oldest ? oldest_slot_r : rr_slot;
   assign oldest_pick = pick_go && use_oldest;
+  assign pick_again  = pick_go && again_bits[pick_slot];
 
+  // A slot in flight keeps the mask it issued with
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       o_pick_valid[l] = pick_go && slot_mask_r[pick_slot][l];
+      o_pick_again[l] = pick_again && slot_mask_r[pick_slot][l];
       o_pick_entry[l] = slot_entry_r[pick_slot][l];
     end
   end
@@ -217,13 +236,13 @@ module txd_warp_sched
     if (!i_rst_n) begin
       pipe_valid_r <= '0;
     end else begin
-      pipe_valid_r <= {pipe_valid_r[PIPE-2:0], pick_go};
+      pipe_valid_r <= {pipe_valid_r[PIPE-2:0], pick_go && !(pick_again && switch_out)};
     end
   end
 
   always_ff @(posedge i_clk) begin
     pipe_slot_r[0] <= pick_slot;
-    pipe_mask_r[0] <= slot_mask_r[pick_slot];
+    pipe_mask_r[0] <= pick_again ? i_stay : slot_mask_r[pick_slot];
     for (int i = 1; i < PIPE; i++) begin
       pipe_slot_r[i] <= pipe_slot_r[i-1];
       pipe_mask_r[i] <= pipe_mask_r[i-1];
@@ -281,7 +300,7 @@ module txd_warp_sched
           slot_state_r[s5_slot] <= SLOT_EMPTY;
           slot_mask_r[s5_slot]  <= '0;
         end else begin
-          slot_state_r[s5_slot] <= SLOT_READY;
+          slot_state_r[s5_slot] <= pick_again ? SLOT_FLIGHT : SLOT_READY;
           slot_mask_r[s5_slot]  <= i_stay;
         end
       end
@@ -316,6 +335,16 @@ module txd_warp_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       form_go |-> !(pick_go && pick_slot == form_slot) && !(s5_valid && s5_slot == form_slot))
   else $error("txd_warp_sched: slot formed while in use");
+  c_pick_again :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pick_again && !switch_out);
+  a_again_s5 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_again |-> s5_valid && (pick_slot == s5_slot) && (o_pick_again == o_s5_mask))
+  else $error("txd_warp_sched: slot picked again outside its write-back");
+  a_again_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_again |=> (pipe_valid_r[0] == !switch_out_r) && (pipe_mask_r[0] == $past(i_stay)))
+  else $error("txd_warp_sched: issue differs from the lanes that stayed");
   a_pick_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_go |-> |o_pick_valid)
   else $error("txd_warp_sched: warp issued with no lane");

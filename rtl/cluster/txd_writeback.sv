@@ -20,6 +20,7 @@ module txd_writeback
     input  logic    i_switch_out,
     output logic    o_s6_valid,
     output entry_t  o_s6_entry,
+    output logic    o_s6_stay,
 
     input  logic                     i_wake_valid,
     output logic                     o_wake_ready,
@@ -155,6 +156,7 @@ module txd_writeback
 
   assign o_s6_valid = stay_r && i_switch_out;
   assign o_s6_entry = stay_entry_r;
+  assign o_s6_stay  = stay_r && !i_switch_out;
 
   // Build the next state vector and the record
   always_comb begin

@@ -835,6 +835,43 @@ module tb_cluster;
     if (shared_out != 0) fail("shared credits outstanding at the end");
   endtask
 
+  localparam int PIPE_PROBE = 2 + XPIPE_LATENCY;
+
+  // Slot loop period between two issues of a slot with no switch-out between
+  longint slot_last_s0[NUM_WARP_SLOTS];
+  longint period_sum;
+  longint period_count;
+  longint period_min;
+  longint period_hist[10];
+  longint issue_cycles;
+  longint again_picks;
+  longint again_cancels;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (slot_last_s0[s]) slot_last_s0[s] = -1;
+    end else begin
+      if (dut.u_sched.pipe_valid_r[0]) begin
+        automatic int s = int'(dut.u_sched.pipe_slot_r[0]);
+        if (slot_last_s0[s] >= 0 && cycle >= measure_from && cycle < measure_to) begin
+          automatic longint p = cycle - slot_last_s0[s];
+          period_sum += p;
+          period_count++;
+          if (period_min == 0 || p < period_min) period_min = p;
+          period_hist[(p > 9) ? 9 : p]++;
+        end
+        slot_last_s0[s] = cycle;
+      end
+      if (cycle >= measure_from && cycle < measure_to && dut.issue_valid != '0) issue_cycles++;
+      if (dut.u_sched.pick_go && dut.u_sched.pipe_valid_r[PIPE_PROBE-1]
+          && dut.u_sched.pick_slot == dut.u_sched.s5_slot) begin
+        again_picks++;
+        if (dut.u_sched.switch_out) again_cancels++;
+      end
+      if (dut.u_sched.switch_out) slot_last_s0[int'(dut.u_sched.s5_slot)] = -1;
+    end
+  end
+
   real useful;
   int  min_useful;
 
@@ -894,6 +931,13 @@ module tb_cluster;
     end
     $display("tb_cluster: per issued lane step %0.3f lost, %0.3f missed",
              real'(loser_sum) / real'(issue_lanes_sum), real'(miss_sum) / real'(issue_lanes_sum));
+    if (period_count > 0) begin
+      $display("tb_cluster: slot period min %0d mean %0.3f over %0d loops (6:%0d 7:%0d 8:%0d 9+:%0d)",
+               period_min, real'(period_sum) / real'(period_count), period_count,
+               period_hist[6], period_hist[7], period_hist[8], period_hist[9]);
+      $display("tb_cluster: issue in %0.3f of measured cycles, %0d picks in write-back, %0d cancelled",
+               real'(issue_cycles) / real'(active_cycles), again_picks, again_cancels);
+    end
     $display("tb_cluster: max ready wait %0d cycles", max_ready_wait);
     expect_cover("oldest", oldest_picks);
     expect_cover("switch", switch_outs);
