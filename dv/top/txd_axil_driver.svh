@@ -12,6 +12,15 @@ class txd_axil_driver;
     this.vif = vif;
   endfunction
 
+  // End the run on a register access time-out, because every later access would
+  // wait out the same time-out and the run would pass the wall-clock limit instead
+  function void stop(string message);
+    tb_error(message);
+    $display("TEST FAILED: %s (%0d errors)", tb_first_error, tb_errors);
+    $error("test failed");
+    $finish;
+  endfunction
+
   task idle();
     vif.awvalid <= 1'b0;
     vif.wvalid <= 1'b0;
@@ -45,9 +54,7 @@ class txd_axil_driver;
       if (aw_delay > 0) aw_delay--;
       if (w_delay > 0) w_delay--;
       if (++waited > timeout) begin
-        tb_error($sformatf("AXI4-Lite: write 0x%04h not accepted in %0d cycles", addr, timeout));
-        idle();
-        return;
+        stop($sformatf("AXI4-Lite: write 0x%04h not accepted in %0d cycles", addr, timeout));
       end
     end
     vif.awvalid <= 1'b0;
@@ -59,9 +66,7 @@ class txd_axil_driver;
       if (vif.bvalid && vif.bready) break;
       if (b_delay > 0) b_delay--;
       if (++waited > timeout) begin
-        tb_error($sformatf("AXI4-Lite: no write response for 0x%04h", addr));
-        idle();
-        return;
+        stop($sformatf("AXI4-Lite: no write response for 0x%04h", addr));
       end
     end
     resp = vif.bresp;
@@ -80,9 +85,7 @@ class txd_axil_driver;
       @(posedge vif.clk);
       if (vif.arvalid && vif.arready) break;
       if (++waited > timeout) begin
-        tb_error($sformatf("AXI4-Lite: read 0x%04h not accepted in %0d cycles", addr, timeout));
-        idle();
-        return;
+        stop($sformatf("AXI4-Lite: read 0x%04h not accepted in %0d cycles", addr, timeout));
       end
     end
     vif.arvalid <= 1'b0;
@@ -93,9 +96,7 @@ class txd_axil_driver;
       if (vif.rvalid && vif.rready) break;
       if (r_delay > 0) r_delay--;
       if (++waited > timeout) begin
-        tb_error($sformatf("AXI4-Lite: no read data for 0x%04h", addr));
-        idle();
-        return;
+        stop($sformatf("AXI4-Lite: no read data for 0x%04h", addr));
       end
     end
     data = vif.rdata;

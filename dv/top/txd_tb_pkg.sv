@@ -29,6 +29,7 @@ package txd_tb_pkg;
   `include "txd_scoreboard.svh"
   `include "txd_case.svh"
   `include "txd_env.svh"
+  `include "txd_test_review.svh"
   `include "txd_test.svh"
 
 endpackage

@@ -51,8 +51,14 @@ class txd_test;
       "reset": run_reset();
       "dr8": run_dr8();
       "regs": run_regs();
+      "counters": run_counters();
       "version": run_version();
       "version_mid": run_version_mid();
+      "stale_ctx": txd_test_review::run_test(env, name);
+      "stale_ctx_reset": txd_test_review::run_test(env, name);
+      "zero_len_end": txd_test_review::run_test(env, name);
+      "commit_err": txd_test_review::run_test(env, name);
+      "pinned_set": txd_test_review::run_test(env, name);
       default: begin
         bring_up();
         stimulus();
@@ -424,6 +430,43 @@ class txd_test;
     env.expect_reg(REG_PROFILE_BASE + 16'(PROFILE_SLOT_STRIDE), '1, 32'h0001_0000, "profile of the free slot");
     env.send_case();
     env.wait_idle();
+    final_checks();
+  endtask
+
+  // Counters at rest after reset, and misses and losers within the lanes issued
+  task run_counters();
+    logic [31:0] value;
+    logic [31:0] issued;
+    logic [31:0] misses;
+    logic [31:0] losers;
+    logic [31:0] steps;
+
+    // Read every counter before any traffic
+    env.reset();
+    env.check_ready();
+    env.clocks(2000);
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      env.read_counter(i, value);
+      if (value !== 32'h0) tb_error($sformatf("CNT[%0d] reads %0d with no traffic since reset", i, value));
+    end
+
+    // Scan the case and compare the lane counters
+    env.program_and_commit();
+    env.traffic_start_cycle = tb_cycle;
+    env.send_case();
+    env.wait_idle();
+    env.read_counter(CNT_ISSUE_LANES, issued);
+    env.read_counter(CNT_L1_MISSES, misses);
+    env.read_counter(CNT_CONFLICTS, losers);
+    env.read_counter(CNT_STEPS, steps);
+    if (misses > issued) tb_error($sformatf("%0d L1 misses counted for %0d lanes issued", misses, issued));
+
+    // An issued lane steps, loses or misses, and a miss completes its step after the fill
+    if (64'(steps) + 64'(losers) > 64'(issued) + 64'(misses)) begin
+      tb_error($sformatf("%0d steps and %0d losers for %0d lanes issued and %0d misses",
+                         steps, losers, issued, misses));
+    end
+    tb_note($sformatf("%0d lanes issued, %0d steps, %0d losers, %0d misses", issued, steps, losers, misses));
     final_checks();
   endtask
 
