@@ -18,10 +18,15 @@ import draw  # noqa: E402
 BUILD = os.path.join("build", "mutants")
 
 
+def set_build(folder):
+    global BUILD
+    BUILD = folder
+
+
 def copy_tree(folder):
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
-    for name in ("rtl", "dv"):
+    for name in ("rtl", "dv", "formal"):
         shutil.copytree(name, os.path.join(folder, name), symlinks=True,
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
 
@@ -115,10 +120,56 @@ def run_test(test, folder, sim, timeout):
     return "error", output[-1] if output else f"runner exit code {result.returncode}"
 
 
+def proof_file(row):
+    """Return the equivalence proof named in the waived column, or None"""
+    if row["waived"].startswith("equivalent: "):
+        return row["waived"][len("equivalent: "):].strip()
+    return None
+
+
+def run_proof(row, proof, folder, timeout):
+    """Prove the mutant equal to the design with eqy, so the row counts as equivalent"""
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+
+    # Lay out the design as gold and the mutant as gate, both at the formal sizes
+    for side in ("gold", "gate"):
+        copy_tree(os.path.join(folder, side))
+        os.makedirs(os.path.join(folder, side, "pkg"))
+        with open(os.path.join(folder, side, "pkg", "txd_pkg.sv"), "w") as f:
+            result = subprocess.run(["sed", "-f", os.path.join("formal", "small_sizes.sed"),
+                                     os.path.join("rtl", "pkg", "txd_pkg.sv")], stdout=f)
+        if result.returncode != 0:
+            return "proof failed", "formal/small_sizes.sed did not apply"
+    if apply_row(row, os.path.join(folder, "gate")) is None:
+        return "gone", "old text not found"
+    if not os.path.isfile(proof):
+        return "proof failed", f"no proof file {proof}"
+
+    # Run the proof and fail the row on anything short of a full pass
+    command = ["eqy", "-f", os.path.abspath(proof), "-d", "proof", "-j", "2"]
+    try:
+        result = subprocess.run(command, cwd=folder, capture_output=True, text=True, timeout=timeout)
+    except FileNotFoundError:
+        return "proof failed", "eqy is not installed"
+    except subprocess.TimeoutExpired:
+        return "proof failed", f"eqy passed {timeout:.0f} s"
+    with open(os.path.join(folder, "eqy.log"), "w") as f:
+        f.write(result.stdout + result.stderr)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return "equivalent", proof
+    return "proof failed", f"{proof} did not pass; {os.path.join(folder, 'eqy.log')}"
+
+
 def run_row(row, sim, timeout, baseline):
+    start = time.monotonic()
+    proof = proof_file(row)
+    if proof:
+        folder = os.path.join(BUILD, f"{row['id']}-proof")
+        status, reason = run_proof(row, proof, folder, max(timeout, 1800))
+        return row, status, reason, time.monotonic() - start
     folder = os.path.join(BUILD, f"{row['id']}-{row['test']}")
     copy_tree(folder)
-    start = time.monotonic()
 
     # Plant the fault
     where = apply_row(row, folder)
@@ -153,14 +204,16 @@ def main():
     parser.add_argument("--timeout", type=float, default=600, help="wall seconds per test")
     parser.add_argument("--keep", action="store_true", help="keep the mutant trees")
     parser.add_argument("--test", help="run the rows against this test instead of their own")
+    parser.add_argument("--build", default=BUILD, help="folder for the mutant trees")
     options = parser.parse_args()
     os.chdir(ROOT)
+    set_build(options.build)
 
     # Select rows
     header, rows = draw.read_table(options.table)
     if not rows:
         sys.exit(f"no rows in {options.table}")
-    waived = [row for row in rows if row["waived"]]
+    waived = [row for row in rows if row["waived"] and not proof_file(row)]
     if len(waived) > 2:
         sys.exit(f"{len(waived)} rows waived, at most 2 may be")
     for row in waived:
@@ -180,7 +233,7 @@ def main():
 
     # Check that each test passes without a mutant
     baseline = {}
-    tests = sorted({row["test"] for row in rows})
+    tests = sorted({row["test"] for row in rows if not proof_file(row)})
 
     def check(test):
         base = os.path.join(BUILD, f"base-{test}")
@@ -203,8 +256,9 @@ def main():
             results.append((row, status, reason))
             print(f"{row['id']} {status:13} {row['file']}:{row['line']} {row['operator']}, "
                   f"{row['test']} ({seconds:.1f} s){': ' + reason if reason else ''}", flush=True)
-            if not options.keep and status in ("killed", "waived"):
+            if not options.keep and status in ("killed", "waived", "equivalent"):
                 shutil.rmtree(os.path.join(BUILD, f"{row['id']}-{row['test']}"), ignore_errors=True)
+                shutil.rmtree(os.path.join(BUILD, f"{row['id']}-proof"), ignore_errors=True)
 
     # Report
     for status in ("build error", "gone"):
@@ -215,7 +269,8 @@ def main():
                        if status not in ("killed", "survived"))
     print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived"
           + (f" ({others})" if others else ""))
-    not_killed = sum(count for status, count in counts.items() if status not in ("killed", "waived"))
+    not_killed = sum(count for status, count in counts.items()
+                     if status not in ("killed", "waived", "equivalent"))
     return 1 if not_killed else 0
 
 
