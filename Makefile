@@ -18,7 +18,7 @@ BUILD := build
 
 .PHONY: ci lint test elab model formal mutants mutants-ci tools clean cases selftest
 
-ci: lint test elab
+ci: lint test elab mutants-ci
 
 # Lint each shipped build
 lint: $(addprefix lint-,$(TOPS))
@@ -93,7 +93,7 @@ mutants mutants-ci:
 
 # Check and show the tools
 tools:
-	@for t in verilator slang $(PYTHON) $(TOOL_PROGRAMS); do \
+	@for t in verilator slang yosys eqy $(PYTHON) $(TOOL_PROGRAMS); do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
 	verilator --version
 	slang --version
