@@ -69,20 +69,28 @@ The simulator, synthesis tool and their versions are described in `tools/README.
 
 ## Results
 
+Each figure was measured by the make target named beside it, with one cluster of 32 lanes.
+
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Lane utilization, one cluster, L1-resident tables | 72.5% useful of the issue slots | 70% | `make test ONLY=cluster_utilization` |
-| Longest wait of a ready thread for issue, one cluster | 47 cycles | 4,096 cycles | `make test ONLY=cluster_utilization` |
-| Match unit intake | 0.98 records per offered cycle | about 1 per cycle | `make test ONLY=match_intake_rate` |
+| Lane utilization, L1-resident tables | 72.4% useful, 89.5% of issue slots used | 70% useful | `make test ONLY=cluster_utilization` |
+| Longest wait of a ready thread for issue | 53 cycles | 4,096 cycles | `make test ONLY=cluster_utilization` |
+| Warp slot loop, S0 to next S0 without a switch-out | 6 cycles at least | 6 cycles | `make test ONLY=cluster_same_line` |
+| Match unit intake | 0.98 records per offered cycle | 1 per cycle | `make test ONLY=match_intake_rate` |
 | Throughput on the top level | not measured yet | 62.5 useful steps per cycle | |
+
+`make model` passes its three models and `make formal` its proofs, as described in `doc/protocol_models.rst` and `doc/verification.rst`. Of the 28 rows of the mutant table, 21 are killed by their tests, 2 are proved equivalent with eqy, 2 are waived with their reasons and 3 survive (see below).
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
-- The lookaside variant (`txd_lookaside_top`, descriptor rings and DMA) is not built.
-- The throughput and top-level utilization targets are not measured yet, and the four-cluster build is not simulated.
-- The step loop of a warp slot takes seven cycles in the cluster, one more than the six the specification states, because the slot pick and class-RAM addressing take a cycle after write-back. Eight slots still keep issue at one warp per cycle.
-- With L1-resident tables and mostly non-matching traffic, start-state rows concentrate on few L1 banks and can cap lane utilization below the target. The proposed per-lane start-row copy is not built.
-- Coverage, mutants and formal proofs are not yet part of CI.
-- No synthesis or layout run of the block is in the repository yet (`make synth`, `make pnr`).
+- The lookaside variant is specified in `doc/interface.rst` but not built.
+- The throughput target and the top-level lane utilization are not measured yet, and the four-cluster build is linted and elaborated but not simulated.
+- With L1-resident tables and mostly non-matching traffic, start-state rows concentrate on few L1 banks and can cap lane utilization below the target. The proposed per-lane copy of the start-state rows is not built.
+- `top_pinned_set` fails: a segment refused because every way of its context set is held by write errors sends its start record with the context index of way 0, which resets that flow's merge state, so the held flow's next segment is not released until another one arrives.
+- The flow context manager creates 0.88 to 0.91 threads per cycle (`fcm_ctx_rate`), below one request per cycle through the context pipeline.
+- With pending lists, the ingress sustains 0.56 arrivals per cycle, and the match unit takes 0.89 records per cycle when every flow falls in one of its two banks.
+- Mutants M16 (context manager), M23 (ingress) and M24 (payload buffer) survive their tests and have no equivalence proof yet, so the rows of those units are not in CI. The row of the AXI master (M30) is proved equivalent but its proof takes about 15 minutes, so it is not in CI either. Two rows that did not build were removed and are not yet replaced by a new draw.
+- Line and branch coverage are not measured, and the formal proofs are not part of CI.
+- There is no `make synth` or `make pnr` yet, the RAM wrappers are not mapped to the PDK's macros, and no timing of the block is reported.
