@@ -79,7 +79,7 @@ Each figure was measured by the make target named beside it, with one cluster of
 | Match unit intake | 0.98 records per offered cycle | 1 per cycle | `make test ONLY=match_intake_rate` |
 | Throughput on the top level | not measured yet | 62.5 useful steps per cycle | |
 
-`make model` passes its three models and `make formal` its proofs, as described in `doc/protocol_models.rst` and `doc/verification.rst`. Of the 28 rows of the mutant table, 21 are killed by their tests, 2 are proved equivalent with eqy, 2 are waived with their reasons and 3 survive (see below).
+`make model` passes its three models, as described in `doc/protocol_models.rst`. `make formal` passes every proof and every cover but one, as described in `doc/verification.rst`. Of the 28 rows of the mutant table, 21 are killed by their tests, 2 are proved equivalent with eqy, 2 are waived with their reasons and 3 survive (see below).
 
 ## Known issues
 
@@ -93,4 +93,5 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - With pending lists, the ingress sustains 0.56 arrivals per cycle, and the match unit takes 0.89 records per cycle when every flow falls in one of its two banks.
 - Mutants M16 (context manager), M23 (ingress) and M24 (payload buffer) survive their tests and have no equivalence proof yet, so the rows of those units are not in CI. The row of the AXI master (M30) is proved equivalent but its proof takes about 15 minutes, so it is not in CI either. Two rows that did not build were removed and are not yet replaced by a new draw.
 - Line and branch coverage are not measured, and the formal proofs are not part of CI.
+- In `make formal`, the scheduler's cover of a slot that waits exactly seven cycles is no longer reached within its depth of 20 (nor 31) since a slot may issue again right after its write-back. The bound itself is still proved; whether the bound can be tightened is not yet checked.
 - There is no `make synth` or `make pnr` yet, the RAM wrappers are not mapped to the PDK's macros, and no timing of the block is reported.
