@@ -30,6 +30,18 @@ module txd_ctrl
     input  logic                     i_s_axil_rready,
     output logic                     o_irq,
 
+    // Variant register window and interrupt causes
+    output logic                     o_ext_wr_valid,
+    output logic [  AXIL_ADDR_W-1:0] o_ext_wr_addr,
+    output logic [  AXIL_DATA_W-1:0] o_ext_wr_data,
+    output logic [AXIL_DATA_W/8-1:0] o_ext_wr_strb,
+    input  logic                     i_ext_wr_ok,
+    output logic                     o_ext_rd_valid,
+    output logic [  AXIL_ADDR_W-1:0] o_ext_rd_addr,
+    input  logic                     i_ext_rd_mapped,
+    input  logic [  AXIL_DATA_W-1:0] i_ext_rd_data,
+    input  logic [ NUM_EXT_INTS-1:0] i_ext_int_set,
+
     // Configuration
     output group_desc_t                   o_group_desc    [NUM_VSLOTS][  NUM_GROUPS],
     output profile_t                      o_profile       [NUM_VSLOTS][NUM_PROFILES],
@@ -170,6 +182,12 @@ module txd_ctrl
       .i_rd_err        (rd_err)
   );
 
+  // Variant window addresses and data
+  assign o_ext_wr_addr = wr_addr;
+  assign o_ext_wr_data = wr_data;
+  assign o_ext_wr_strb = wr_strb;
+  assign o_ext_rd_addr = rd_addr;
+
   // Collect interrupt sources
   always_comb begin
     int_set = '0;
@@ -181,6 +199,8 @@ module txd_ctrl
     int_set[INT_CTX_READ_ERR] = i_err.ctx_read_err;
     int_set[INT_CTX_WRITE_ERR] = i_err.ctx_write_err;
     int_set[INT_MALFORMED] = i_err.malformed || i_err.oversize;
+    int_set[INT_RING] = i_ext_int_set[0];
+    int_set[INT_RING_ERR] = i_ext_int_set[1];
     int_set[INT_INVALID_CTX] = i_err.invalid_ctx_start;
   end
 
@@ -197,6 +217,11 @@ module txd_ctrl
       .o_rd_valid      (rd_resp_valid),
       .o_rd_data       (rd_data),
       .o_rd_err        (rd_err),
+      .o_ext_wr_valid  (o_ext_wr_valid),
+      .i_ext_wr_ok     (i_ext_wr_ok),
+      .o_ext_rd_valid  (o_ext_rd_valid),
+      .i_ext_rd_mapped (i_ext_rd_mapped),
+      .i_ext_rd_data   (i_ext_rd_data),
       .i_ready         (ready_r),
       .i_slot_state    (slot_state),
       .i_active_valid  (o_active_valid),

@@ -20,6 +20,13 @@ module txd_ctrl_regs
     output logic [  AXIL_DATA_W-1:0] o_rd_data,
     output logic                     o_rd_err,
 
+    // Variant register window
+    output logic                     o_ext_wr_valid,
+    input  logic                     i_ext_wr_ok,
+    output logic                     o_ext_rd_valid,
+    input  logic                     i_ext_rd_mapped,
+    input  logic [  AXIL_DATA_W-1:0] i_ext_rd_data,
+
     // Status sources
     input logic        i_ready,
     input slot_state_e i_slot_state    [  NUM_VSLOTS],
@@ -77,7 +84,8 @@ module txd_ctrl_regs
     AREA_BLOCK,
     AREA_COUNTER,
     AREA_GROUP,
-    AREA_PROFILE
+    AREA_PROFILE,
+    AREA_EXT
   } area_e;
 
   typedef struct packed {
@@ -100,6 +108,8 @@ module txd_ctrl_regs
     d.area = AREA_NONE;
     if (addr[AW-1:BLOCK_REGION_W] == '0) begin
       d.area = AREA_BLOCK;
+    end else if (addr[AW-1:EXT_REGION_W] == REG_EXT_BASE[AW-1:EXT_REGION_W]) begin
+      d.area = AREA_EXT;
     end else if (addr[AW-1:BLOCK_REGION_W] == REG_CNT_BASE[AW-1:BLOCK_REGION_W]) begin
       if (32'(addr[BLOCK_REGION_W-1:2]) < NUM_COUNTERS) begin
         d.area = AREA_COUNTER;
@@ -221,11 +231,16 @@ module txd_ctrl_regs
       end
       AREA_GROUP: wr_ok = wr_slot_free;
       AREA_PROFILE: wr_ok = wr_slot_free && profile_ok;
+      AREA_EXT: wr_ok = i_ext_wr_ok;
       default: wr_ok = 1'b0;
     endcase
   end
 
   assign o_wr_err = !wr_ok;
+
+  // Pass the variant window through
+  assign o_ext_wr_valid = i_wr_valid && (wr_dec.area == AREA_EXT);
+  assign o_ext_rd_valid = i_rd_valid && (rd_dec.area == AREA_EXT);
 
   // Block registers
   always_ff @(posedge i_clk) begin
@@ -480,6 +495,10 @@ module txd_ctrl_regs
       end
       AREA_GROUP: rd_word = group_image(o_group_desc[rd_dec.slot][rd_dec.group], rd_dec.field);
       AREA_PROFILE: rd_word = profile_image(profile_r[rd_dec.slot][rd_dec.profile]);
+      AREA_EXT: begin
+        rd_word   = i_ext_rd_data;
+        rd_mapped = i_ext_rd_mapped;
+      end
       default: rd_mapped = 1'b0;
     endcase
   end

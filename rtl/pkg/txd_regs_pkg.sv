@@ -53,6 +53,10 @@ package txd_regs_pkg;
   localparam int CNT_REBINDS = 22;
   localparam int NUM_COUNTERS = 23;
 
+  // Register window of the variant's own front and egress
+  localparam reg_addr_t REG_EXT_BASE = 16'h0200;
+  localparam int EXT_REGION_W = 8;
+
   // Per-slot group descriptors: base + slot * 0x200 + group * 0x20
   localparam reg_addr_t REG_GROUP_BASE = 16'h1000;
   localparam int GROUP_SLOT_STRIDE = 'h200;
@@ -103,7 +107,10 @@ package txd_regs_pkg;
   localparam int INT_MALFORMED = 7;
   localparam int INT_INVALID_CTX = 8;
   localparam int INT_REG_ERR = 9;
-  localparam int NUM_INTS = 10;
+  localparam int INT_RING = 10;
+  localparam int INT_RING_ERR = 11;
+  localparam int NUM_INTS = 12;
+  localparam int NUM_EXT_INTS = 2;
 
   // Reset values
   localparam logic [31:0] BYTE_LIMIT_RESET = 32'h0010_0000;

@@ -2,6 +2,7 @@
 
 module txd_core
   import txd_pkg::*;
+  import txd_regs_pkg::NUM_EXT_INTS;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -90,7 +91,19 @@ module txd_core
     output logic [            1:0] o_s_axil_rresp,
     output logic                   o_s_axil_rvalid,
     input  logic                   i_s_axil_rready,
-    output logic                   o_irq
+    output logic                   o_irq,
+
+    // Variant register window (0x0200 to 0x02FF) and interrupt causes
+    output logic                     o_ext_wr_valid,
+    output logic [  AXIL_ADDR_W-1:0] o_ext_wr_addr,
+    output logic [  AXIL_DATA_W-1:0] o_ext_wr_data,
+    output logic [AXIL_DATA_W/8-1:0] o_ext_wr_strb,
+    input  logic                     i_ext_wr_ok,
+    output logic                     o_ext_rd_valid,
+    output logic [  AXIL_ADDR_W-1:0] o_ext_rd_addr,
+    input  logic                     i_ext_rd_mapped,
+    input  logic [  AXIL_DATA_W-1:0] i_ext_rd_data,
+    input  logic [ NUM_EXT_INTS-1:0] i_ext_int_set
 );
 
   // Control outputs
@@ -534,6 +547,16 @@ module txd_core
       .o_s_axil_rresp      (o_s_axil_rresp),
       .o_s_axil_rvalid     (o_s_axil_rvalid),
       .i_s_axil_rready     (i_s_axil_rready),
+      .o_ext_wr_valid      (o_ext_wr_valid),
+      .o_ext_wr_addr       (o_ext_wr_addr),
+      .o_ext_wr_data       (o_ext_wr_data),
+      .o_ext_wr_strb       (o_ext_wr_strb),
+      .i_ext_wr_ok         (i_ext_wr_ok),
+      .o_ext_rd_valid      (o_ext_rd_valid),
+      .o_ext_rd_addr       (o_ext_rd_addr),
+      .i_ext_rd_mapped     (i_ext_rd_mapped),
+      .i_ext_rd_data       (i_ext_rd_data),
+      .i_ext_int_set       (i_ext_int_set),
       .o_irq               (o_irq),
       .o_group_desc        (group_desc),
       .o_profile           (profile),

@@ -104,6 +104,16 @@ module txd_inline_top
   logic        seg_released_slot;
   epoch_t      slot_epoch         [NUM_VSLOTS];
 
+  // The inline variant maps no register of its own
+  // verilator lint_off UNUSEDSIGNAL
+  logic                              ext_wr_valid;
+  logic        [    AXIL_ADDR_W-1:0] ext_wr_addr;
+  logic        [    AXIL_DATA_W-1:0] ext_wr_data;
+  logic        [  AXIL_DATA_W/8-1:0] ext_wr_strb;
+  logic                              ext_rd_valid;
+  logic        [    AXIL_ADDR_W-1:0] ext_rd_addr;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Shared core
   txd_core u_core (
       .i_clk               (i_clk),
@@ -183,7 +193,17 @@ module txd_inline_top
       .o_s_axil_rresp      (o_s_axil_rresp),
       .o_s_axil_rvalid     (o_s_axil_rvalid),
       .i_s_axil_rready     (i_s_axil_rready),
-      .o_irq               (o_irq)
+      .o_irq               (o_irq),
+      .o_ext_wr_valid      (ext_wr_valid),
+      .o_ext_wr_addr       (ext_wr_addr),
+      .o_ext_wr_data       (ext_wr_data),
+      .o_ext_wr_strb       (ext_wr_strb),
+      .i_ext_wr_ok         (1'b0),
+      .o_ext_rd_valid      (ext_rd_valid),
+      .o_ext_rd_addr       (ext_rd_addr),
+      .i_ext_rd_mapped     (1'b0),
+      .i_ext_rd_data       ('0),
+      .i_ext_int_set       ('0)
   );
 
   // Inline egress
