@@ -31,6 +31,9 @@ rtl/ctrl/txd_ctrl_axil.sv
 rtl/ctrl/txd_ctrl_regs.sv
 rtl/ctrl/txd_version_mgr.sv
 rtl/egress/txd_egress_inline.sv
+rtl/fcm/txd_ctx_sweep_ram.sv
+rtl/fcm/txd_ctx_pins.sv
+rtl/fcm/txd_ctx_lookup.sv
 rtl/fcm/txd_ctx_writer.sv
 rtl/fcm/txd_ctx_cache.sv
 rtl/fcm/txd_fcm.sv

@@ -6,6 +6,7 @@ module txd_ctx_writer
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  logic               i_ready,
     input  logic               i_alloc,
     input  ctx_idx_t           i_alloc_idx,
     input  flow_id_t           i_alloc_flow,
@@ -15,11 +16,9 @@ module txd_ctx_writer
     output ctx_idx_t           o_rd_idx,
     input  ctx_body_t          i_body,
     input  state_list_t        i_states,
-    output ctx_idx_t           o_data_idx,
-    input  logic               i_data_live,
-    output logic               o_done_valid,
-    output ctx_idx_t           o_done_idx,
-    output logic               o_done_err,
+    output logic               o_resp_valid,
+    input  logic               i_resp_take,
+    output wb_resp_t           o_resp,
     output logic               o_write_err,
     output logic               o_ctx_wr_valid,
     input  logic               i_ctx_wr_ready,
@@ -36,16 +35,16 @@ module txd_ctx_writer
   localparam int WR_DEPTH = 2;
   localparam int WR_LEVEL_W = $clog2(WR_DEPTH + 1);
   localparam int WBQ_LEVEL_W = $clog2(CTX_WBS + 1);
+  localparam int RESPQ_LEVEL_W = $clog2(CTX_WBS + 1);
   localparam int CLEAR_COUNT_W = FLOW_ID_W;
   localparam int HALF_BYTES = LINE_BYTES / 2;
   localparam int MAX_CTX_FLOWS = FLOW_ID_W;
-
-  logic run_r;
 
   // Write-back table
   logic [CTX_WBS-1:0] wb_valid_r;
   ctx_idx_t wb_idx_r[CTX_WBS];
   flow_id_t wb_flow_r[CTX_WBS];
+  logic [CTX_WBS-1:0] wb_live_r;
   logic [CTX_WBS-1:0] wb_free;
   wb_id_t wb_alloc_id;
 
@@ -78,6 +77,11 @@ module txd_ctx_writer
   logic resp;
   logic resp_clear;
   wb_id_t resp_id;
+  logic respq_in_ready;
+  logic [RESPQ_LEVEL_W-1:0] respq_level;
+  wb_resp_t respq_in;
+  wb_id_t respq_id;
+  wb_resp_t respq_out;
 
   // Allocate a write-back entry
   assign wb_free = ~wb_valid_r;
@@ -92,12 +96,10 @@ module txd_ctx_writer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r <= 1'b0;
       wb_valid_r <= '0;
     end else begin
-      run_r <= 1'b1;
-      if (resp && !resp_clear) begin
-        wb_valid_r[resp_id] <= 1'b0;
+      if (i_resp_take) begin
+        wb_valid_r[respq_id] <= 1'b0;
       end
       if (i_alloc) begin
         wb_valid_r[wb_alloc_id] <= 1'b1;
@@ -144,11 +146,13 @@ module txd_ctx_writer
     if (i_rd_gnt) begin
       data_id_r <= wbq_id;
     end
+    if (data_valid_r) begin
+      wb_live_r[data_id_r] <= i_body.live;
+    end
   end
 
   // Build the line from the RAM outputs, writing only the flow's half
-  assign data_flow  = wb_flow_r[data_id_r];
-  assign o_data_idx = wb_idx_r[data_id_r];
+  assign data_flow = wb_flow_r[data_id_r];
 
   always_comb begin
     data_ctx = '0;
@@ -162,7 +166,7 @@ module txd_ctx_writer
     data_ctx.err = i_body.err;
     data_ctx.rescan = i_body.rescan;
     data_ctx.slot = i_body.slot;
-    data_ctx.valid = i_data_live;
+    data_ctx.valid = i_body.live;
   end
 
   assign clear_push = clear_active_r && clear_left_r != '0 &&
@@ -198,15 +202,32 @@ module txd_ctx_writer
       .o_level    (wr_level)
   );
 
-  // Take write responses
-  assign o_ctx_wr_resp_ready = run_r;
-  assign resp = i_ctx_wr_resp_valid && run_r;
+  // Take write responses and queue them for the lookup, which frees the entry
+  assign o_ctx_wr_resp_ready = i_ready;
+  assign resp = i_ctx_wr_resp_valid && i_ready;
   assign resp_clear = i_ctx_wr_resp.tag[CLEAR_TAG_BIT];
   assign resp_id = wb_id_t'(i_ctx_wr_resp.tag);
-  assign o_done_valid = resp && !resp_clear;
-  assign o_done_idx = wb_idx_r[resp_id];
-  assign o_done_err = i_ctx_wr_resp.err;
   assign o_write_err = resp && i_ctx_wr_resp.err;
+  assign respq_in.idx = wb_idx_r[resp_id];
+  assign respq_in.live = wb_live_r[resp_id];
+  assign respq_in.err = i_ctx_wr_resp.err;
+
+  txd_fifo #(
+      .WIDTH($bits(wb_resp_t) + WB_W),
+      .DEPTH(CTX_WBS)
+  ) u_resp_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (resp && !resp_clear),
+      .o_in_ready (respq_in_ready),
+      .i_in_data  ({respq_in, resp_id}),
+      .o_out_valid(o_resp_valid),
+      .i_out_ready(i_resp_take),
+      .o_out_data ({respq_out, respq_id}),
+      .o_level    (respq_level)
+  );
+
+  assign o_resp = respq_out;
 
   // Clear the context array, many lines in flight
   always_ff @(posedge i_clk) begin
@@ -266,6 +287,13 @@ module txd_ctx_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(clear_push && data_valid_r) && (wr_in_valid -> wr_in_ready))
   else $error("txd_ctx_writer: write queue overflow");
+  a_resp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resp && !resp_clear |-> respq_in_ready)
+  else $error("txd_ctx_writer: response queue overflow");
+  a_resps_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(respq_level) <= $countones(wb_valid_r))
+  else $error("txd_ctx_writer: queued response without an entry");
   a_writes_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wbq_level) <= $countones(wb_valid_r))
   else $error("txd_ctx_writer: queued write-back without an entry");

@@ -55,6 +55,8 @@ module txd_fcm
 );
 
   logic init_done_r;
+  logic sweep_r;
+  logic [SWEEP_ROW_W-1:0] sweep_row_r;
   logic open;
   logic cache_start_ready;
 
@@ -70,7 +72,6 @@ module txd_fcm
   logic info_valid;
   ctx_idx_t info_idx;
   seg_info_t info;
-  gmask_t info_mask;
   logic fin_valid;
   logic fin_ready;
   fin_t fin;
@@ -80,7 +81,6 @@ module txd_fcm
   ctx_idx_t save_idx;
   gidx_t save_gidx;
   state_t save_state;
-  logic end_valid;
   ctx_idx_t close_idx;
   logic idle_valid;
 
@@ -106,12 +106,21 @@ module txd_fcm
   logic stat_writeback_r;
   logic stat_rebind_r;
 
-  // Open the start queue once ready and the inputs are open
+  // Sweep the way state, one row of every bank a cycle, then open
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_done_r <= 1'b0;
-    end else begin
-      init_done_r <= 1'b1;
+      sweep_r <= 1'b0;
+      sweep_row_r <= '0;
+    end else if (!init_done_r) begin
+      sweep_r <= 1'b1;
+      if (sweep_r) begin
+        sweep_row_r <= sweep_row_r + 1'b1;
+        if (32'(sweep_row_r) == SWEEP_ROWS - 1) begin
+          sweep_r <= 1'b0;
+          init_done_r <= 1'b1;
+        end
+      end
     end
   end
 
@@ -122,6 +131,9 @@ module txd_fcm
   txd_ctx_cache u_cache (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_ready            (init_done_r),
+      .i_sweep            (sweep_r),
+      .i_sweep_row        (sweep_row_r),
       .i_start_valid      (open && i_start_valid),
       .o_start_ready      (cache_start_ready),
       .i_start            (i_start),
@@ -135,7 +147,6 @@ module txd_fcm
       .i_save_idx         (save_idx),
       .i_save_gidx        (save_gidx),
       .i_save_state       (save_state),
-      .i_end_valid        (end_valid),
       .i_close_idx        (close_idx),
       .i_idle_valid       (idle_valid),
       .i_seg_drained_valid(i_seg_drained_valid),
@@ -182,7 +193,6 @@ module txd_fcm
       .o_info_valid       (info_valid),
       .o_info_idx         (info_idx),
       .o_info             (info),
-      .o_info_mask        (info_mask),
       .o_fin_valid        (fin_valid),
       .i_fin_ready        (fin_ready),
       .o_fin              (fin),
@@ -205,13 +215,15 @@ module txd_fcm
   txd_fcm_finish u_finish (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_ready       (init_done_r),
+      .i_sweep       (sweep_r),
+      .i_sweep_row   (sweep_row_r),
       .i_done_valid  (i_done_valid),
       .o_done_ready  (o_done_ready),
       .i_done        (i_done),
       .i_info_valid  (info_valid),
       .i_info_idx    (info_idx),
       .i_info        (info),
-      .i_info_mask   (info_mask),
       .i_fin_valid   (fin_valid),
       .o_fin_ready   (fin_ready),
       .i_fin         (fin),
@@ -219,7 +231,6 @@ module txd_fcm
       .o_save_idx    (save_idx),
       .o_save_gidx   (save_gidx),
       .o_save_state  (save_state),
-      .o_end_valid   (end_valid),
       .o_close_idx   (close_idx),
       .o_idle_valid  (idle_valid),
       .o_unbind_valid(finish_unbind_valid),

@@ -6,13 +6,15 @@ module txd_fcm_finish
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
+    input  logic         i_ready,
+    input  logic         i_sweep,
+    input  logic [SWEEP_ROW_W-1:0] i_sweep_row,
     input  logic         i_done_valid,
     output logic         o_done_ready,
     input  thread_done_t i_done,
     input  logic         i_info_valid,
     input  ctx_idx_t     i_info_idx,
     input  seg_info_t    i_info,
-    input  gmask_t       i_info_mask,
     input  logic         i_fin_valid,
     output logic         o_fin_ready,
     input  fin_t         i_fin,
@@ -20,7 +22,6 @@ module txd_fcm_finish
     output ctx_idx_t     o_save_idx,
     output gidx_t        o_save_gidx,
     output state_t       o_save_state,
-    output logic         o_end_valid,
     output ctx_idx_t     o_close_idx,
     output logic         o_idle_valid,
     output logic         o_unbind_valid,
@@ -34,15 +35,21 @@ module txd_fcm_finish
   localparam int DONE_FIN_DEPTH = 4;
   localparam int DONE_FIN_LEVEL_W = $clog2(DONE_FIN_DEPTH + 1);
 
-  logic run_r;
-  gmask_t [CTX_ENTRIES-1:0] pend_r;
   logic d1_valid_r;
   // Saving a state needs neither the sequence nor the end offset of the completion
   /* verilator lint_off UNUSEDSIGNAL */
   thread_done_t d1_r;
   /* verilator lint_on UNUSEDSIGNAL */
   seg_info_t d1_info;
+  done_row_t done_rdata;
+  done_row_t done_cur;
+  done_row_t done_new;
+  gmask_t d1_done;
+  gmask_t d1_seen;
   gmask_t d1_left;
+  logic done_last_valid_r;
+  set_t done_last_set_r;
+  done_row_t done_last_row_r;
   state_t d1_start_state;
   logic d1_last;
   fin_t d1_fin;
@@ -59,15 +66,15 @@ module txd_fcm_finish
   logic out_load;
 
   // Accept completions while the finish queue has room
-  assign o_done_ready = run_r && (32'(dfin_level) + 32'(d1_valid_r)) < DONE_FIN_DEPTH;
+  assign o_done_ready = i_ready && (32'(dfin_level) + 32'(d1_valid_r)) < DONE_FIN_DEPTH;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r <= 1'b0;
       d1_valid_r <= 1'b0;
+      done_last_valid_r <= 1'b0;
     end else begin
-      run_r <= 1'b1;
       d1_valid_r <= i_done_valid && o_done_ready;
+      done_last_valid_r <= d1_valid_r;
     end
   end
 
@@ -98,30 +105,53 @@ module txd_fcm_finish
   assign o_save_gidx = d1_r.gidx;
   assign o_save_state = d1_r.err ? d1_start_state : d1_r.state;
 
+  // Groups done so far, one row per set, cleared by the segment's last group
+  txd_ctx_sweep_ram #(
+      .WIDTH($bits(done_row_t))
+  ) u_done_ram (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_sweep    (i_sweep),
+      .i_sweep_row(i_sweep_row),
+      .i_we       (d1_valid_r),
+      .i_waddr    (idx_set(d1_r.ctx_idx)),
+      .i_wdata    (done_new),
+      .i_re       (i_done_valid && o_done_ready),
+      .i_raddr    (idx_set(i_done.ctx_idx)),
+      .o_rdata    (done_rdata)
+  );
+
+  // Forward the row written in the previous cycle, which the read missed
+  always_comb begin
+    done_cur = done_rdata;
+    if (done_last_valid_r && done_last_set_r == idx_set(d1_r.ctx_idx)) begin
+      done_cur = done_last_row_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d1_valid_r) begin
+      done_last_set_r <= idx_set(d1_r.ctx_idx);
+      done_last_row_r <= done_new;
+    end
+  end
+
   // Mark the group done and finish the segment with its last group
-  assign d1_left = pend_r[d1_r.ctx_idx] & ~(gmask_t'(1) << d1_r.gidx);
+  assign d1_done = done_cur[idx_way(d1_r.ctx_idx)];
+  assign d1_seen = d1_done | (gmask_t'(1) << d1_r.gidx);
+  assign d1_left = d1_info.mask & ~d1_seen;
   assign d1_last = d1_valid_r && d1_left == '0;
+
+  always_comb begin
+    done_new = done_cur;
+    done_new[idx_way(d1_r.ctx_idx)] = (d1_left == '0) ? '0 : d1_seen;
+  end
   assign d1_fin.flow_id = d1_r.flow_id;
   assign d1_fin.seg_id = d1_r.seg_id;
   assign d1_fin.ctx_idx = d1_r.ctx_idx;
   assign d1_fin.flow_end = d1_info.flow_end;
   assign d1_fin.slot = d1_info.slot;
   assign d1_fin.holds_ctx = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < CTX_ENTRIES; i++) begin
-        pend_r[i] <= '0;
-      end
-    end else begin
-      if (d1_valid_r) begin
-        pend_r[d1_r.ctx_idx] <= d1_left;
-      end
-      if (i_info_valid) begin
-        pend_r[i_info_idx] <= i_info_mask;
-      end
-    end
-  end
 
   txd_fifo #(
       .WIDTH($bits(fin_t)),
@@ -139,7 +169,7 @@ module txd_fcm_finish
   );
 
   // Alternate between completed and unscanned segments
-  assign out_load = run_r && (!out_valid_r || i_finish_ready);
+  assign out_load = i_ready && (!out_valid_r || i_finish_ready);
   assign pick_done = out_load && dfin_valid && (!prefer_fin_r || !i_fin_valid);
   assign pick_fin = out_load && i_fin_valid && !pick_done;
   assign o_fin_ready = pick_fin;
@@ -172,10 +202,9 @@ module txd_fcm_finish
   assign o_finish = out_r;
 
   // End the flow and release the scan hold as the finish is queued
-  assign o_end_valid = (pick_done || pick_fin) && pick.flow_end;
   assign o_close_idx = pick.ctx_idx;
   assign o_idle_valid = (pick_done || pick_fin) && pick.holds_ctx;
-  assign o_unbind_valid = o_end_valid;
+  assign o_unbind_valid = (pick_done || pick_fin) && pick.flow_end;
   assign o_unbind_slot = pick.slot;
 
 `ifndef SYNTHESIS
@@ -199,12 +228,17 @@ module txd_fcm_finish
   else $error("txd_fcm_finish: finish changed while stalled");
   a_done_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      d1_valid_r |-> pend_r[d1_r.ctx_idx][d1_r.gidx])
+      d1_valid_r |-> d1_info.mask[d1_r.gidx] && !d1_done[d1_r.gidx])
   else $error("txd_fcm_finish: completion of a group that is not scanning");
   a_info_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_info_valid |-> pend_r[i_info_idx] == '0 && !(d1_valid_r && d1_r.ctx_idx == i_info_idx))
+      i_info_valid |-> !(d1_valid_r && d1_r.ctx_idx == i_info_idx) &&
+      !(i_done_valid && o_done_ready && i_done.ctx_idx == i_info_idx))
   else $error("txd_fcm_finish: segment start on a context still scanning");
+  a_closed_until_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_ready |-> !o_done_ready && !o_fin_ready && !o_finish_valid)
+  else $error("txd_fcm_finish: transfer taken before the sweep finished");
   a_dfin_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) d1_last |-> dfin_in_ready)
   else $error("txd_fcm_finish: finish queue overflow");

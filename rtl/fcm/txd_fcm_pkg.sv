@@ -18,10 +18,16 @@ package txd_fcm_pkg;
   localparam int CTX_WBS = AXI_WRITES;
   localparam int WB_W = $clog2(CTX_WBS);
   localparam int CLEAR_TAG_BIT = REQ_TAG_W - 1;
+  localparam int BORROWS = 4;
+  localparam int BORROW_W = $clog2(BORROWS);
+
+  // Swept RAMs are split into banks so that the sweep clears them in parallel
+  localparam int SWEEP_BANKS = (CTX_SETS >= 8) ? 8 : CTX_SETS;
+  localparam int SWEEP_ROWS = CTX_SETS / SWEEP_BANKS;
+  localparam int SWEEP_ROW_W = (SWEEP_ROWS > 1) ? $clog2(SWEEP_ROWS) : 1;
 
   // Lane credits
   localparam int TOTAL_LANES = NUM_CLUSTERS * NUM_LANES;
-  localparam int TOTAL_LANE_W = (TOTAL_LANES > 1) ? $clog2(TOTAL_LANES) : 1;
   localparam int CREDIT_W = $clog2(LANE_THREADS + 1);
 
   typedef logic [SET_W-1:0] set_t;
@@ -45,7 +51,31 @@ package txd_fcm_pkg;
     logic        err;
     logic        rescan;
     logic        slot;
+    logic        live;
   } ctx_body_t;
+
+  // Way state kept in the set RAM of the lookup
+  typedef struct packed {
+    tag_t tag;
+    logic res;
+    logic busy;
+    logic werr;
+    pin_t taken;
+    logic scan_set;
+    way_t age;
+  } way_state_t;
+
+  typedef way_state_t [CTX_WAYS-1:0] set_row_t;
+  typedef pin_t [CTX_WAYS-1:0] freed_row_t;
+  typedef logic [CTX_WAYS-1:0] cleared_row_t;
+  typedef gmask_t [CTX_WAYS-1:0] done_row_t;
+
+  // Write-back response waiting for its lookup slot
+  typedef struct packed {
+    ctx_idx_t idx;
+    logic     live;
+    logic     err;
+  } wb_resp_t;
 
   // Segment in the lookup stages
   typedef struct packed {
@@ -53,6 +83,8 @@ package txd_fcm_pkg;
     logic      pinned;
     logic      read_err;
     miss_id_t  miss_id;
+    logic      wb_done;
+    wb_resp_t  wb;
   } lookup_t;
 
   // Looked-up context handed to the start stages
@@ -80,6 +112,7 @@ package txd_fcm_pkg;
     group_list_t groups;
     logic        slot;
     logic        flow_end;
+    gmask_t      mask;
   } seg_info_t;
 
   // Segment ready to finish
@@ -91,6 +124,17 @@ package txd_fcm_pkg;
     logic     slot;
     logic     holds_ctx;
   } fin_t;
+
+  // Set and way of a context index
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t idx_set(input ctx_idx_t idx);
+    return idx[CTX_IDX_W-1:WAY_W];
+  endfunction
+
+  function automatic way_t idx_way(input ctx_idx_t idx);
+    return idx[WAY_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Line holding a pair of flow contexts
   function automatic line_addr_t ctx_line(input line_addr_t base_line,

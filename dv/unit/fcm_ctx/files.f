@@ -7,6 +7,9 @@ rtl/lib/txd_fifo.sv
 rtl/lib/txd_ram_1r1w.sv
 rtl/lib/txd_rr_arb.sv
 rtl/fcm/txd_fcm_pkg.sv
+rtl/fcm/txd_ctx_sweep_ram.sv
+rtl/fcm/txd_ctx_pins.sv
+rtl/fcm/txd_ctx_lookup.sv
 rtl/fcm/txd_ctx_writer.sv
 rtl/fcm/txd_ctx_cache.sv
 rtl/fcm/txd_fcm_start.sv
