@@ -107,7 +107,12 @@ module tb_fcm_ctx;
   bit even_flows;
   string expected_corner;
   int min_rate;
+  int rate_skip;
   bit early_drain;
+  int done_min;
+  int done_max;
+  int max_init;
+  bit first_cycle;
 
   // DUT ports
   logic init_done;
@@ -211,6 +216,35 @@ module tb_fcm_ctx;
   longint first_create;
   longint last_create;
   int seg_started[MAX_FLOWS];
+  int owed_threads;
+  longint window_cycles;
+  longint window_busy;
+  int window_creates;
+  int window_base;
+  int window_dones;
+  int window_done_base;
+  int done_count;
+  int window_done_stalls;
+  bit window_open;
+  longint reset_release;
+  longint ready_cycle;
+  longint first_accept;
+  longint first_ready;
+  longint last_start_cycle;
+  int last_start_set;
+  longint last_done_cycle;
+  int last_done_ctx;
+  longint last_drain_cycle;
+  int last_drain_ctx;
+  longint finish_cycle[MAX_FLOWS];
+  int start_pairs_set;
+  int done_pairs_set;
+  int done_pairs_ctx;
+  int drain_pairs_set;
+  int quick_restarts;
+  bit seg_id_used[NUM_SEGS];
+  int next_seg_id;
+  int init_checks;
 
   txd_fcm u_dut (
       .i_clk               (clk),
@@ -329,6 +363,11 @@ module tb_fcm_ctx;
     if (!$value$plusargs("max_len=%d", max_len)) max_len = 1500;
     if (!$value$plusargs("expect=%s", expected_corner)) expected_corner = "";
     if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 0;
+    if (!$value$plusargs("rate_skip=%d", rate_skip)) rate_skip = 0;
+    if (!$value$plusargs("done_min=%d", done_min)) done_min = 2;
+    if (!$value$plusargs("done_max=%d", done_max)) done_max = 40;
+    if (!$value$plusargs("max_init=%d", max_init)) max_init = 0;
+    first_cycle = $test$plusargs("first_cycle");
     early_drain = $test$plusargs("early_drain");
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     even_flows = rd_err_pct != 0;
@@ -346,7 +385,7 @@ module tb_fcm_ctx;
       s.flow_end = chance(end_pct);
       s.len = chance(zero_pct) ? 0 : $urandom_range(max_len, 1);
       s.malformed = chance(malformed_pct);
-      s.seg_id = i % NUM_SEGS;
+      s.seg_id = -1;
       last_end[s.flow] = s.flow_end;
       pending[s.flow].push_back(segs.size());
       segs.push_back(s);
@@ -527,6 +566,13 @@ module tb_fcm_ctx;
         start_cycle[start.flow_id] = cycle;
         if (wb_out[start.flow_id] != 0) wb_races++;
         started_count++;
+        if (first_accept < 0) first_accept = cycle;
+        if (last_start_cycle == cycle - 1 && last_start_set == start.flow_id % SETS) begin
+          start_pairs_set++;
+        end
+        if (cycle - finish_cycle[start.flow_id] <= 3) quick_restarts++;
+        last_start_cycle = cycle;
+        last_start_set = start.flow_id % SETS;
         start_valid <= 1'b0;
       end
       if (finish_valid && finish_ready) begin
@@ -551,6 +597,9 @@ module tb_fcm_ctx;
             model[f].write_err = 1'b0;
           end
           busy[f] = 1'b0;
+          seg_id_used[segs[inflight[f]].seg_id] = 1'b0;
+          live.delete(segs[inflight[f]].seg_id);
+          finish_cycle[f] = cycle;
           finished_count++;
           if (pending[f].size() != 0) ready_flows.push_back(f);
         end
@@ -568,6 +617,12 @@ module tb_fcm_ctx;
         ready_flows.delete(pick);
         index = pending[f].pop_front();
         inflight[f] = index;
+
+        // Give the segment an identifier that no segment in flight holds
+        while (seg_id_used[next_seg_id]) next_seg_id = (next_seg_id + 1) % NUM_SEGS;
+        segs[index].seg_id = next_seg_id;
+        seg_id_used[next_seg_id] = 1'b1;
+        next_seg_id = (next_seg_id + 1) % NUM_SEGS;
         offer_pending = 1'b1;
         start_valid <= 1'b1;
         start.seg_id <= seg_id_t'(segs[index].seg_id);
@@ -604,7 +659,11 @@ module tb_fcm_ctx;
           fail($sformatf("segment start of flow %0d has the wrong segment", f));
         end else begin
           predict_start(inflight[f], seg_start);
-          if (!live[seg_start.seg_id].refused) begin
+          owed_threads += $countones(seg_start.group_mask);
+          // A refused segment borrows a context for its done token, so it follows
+          // the same rules: no other flow holds the context, and a flow stays on
+          // one context while its tokens drain
+          begin
             if (ctx_undrained[seg_start.ctx_idx] != 0 && ctx_owner[seg_start.ctx_idx] != f) begin
               fail($sformatf(
                    "context %0d given to flow %0d while flow %0d holds it",
@@ -689,6 +748,7 @@ module tb_fcm_ctx;
             end
             if (creates == 0) first_create = cycle;
             creates++;
+            owed_threads--;
             last_create = cycle;
             lane_busy[c][t.lane]++;
             if (lane_busy[c][t.lane] > LANE_THREADS) fail("lane holds more than its credits");
@@ -708,7 +768,7 @@ module tb_fcm_ctx;
               d.state = state_t'(ls.threads[g].final_state);
               d.offset = t.len;
               d.err = ls.threads[g].err;
-              due = cycle + $urandom_range(40, 2) + (t.len / 64);
+              due = cycle + $urandom_range(done_max, done_min) + (t.len / 64);
               done_q.push_back('{due, d});
               if (due > ls.last_due) ls.last_due = due;
 
@@ -735,6 +795,13 @@ module tb_fcm_ctx;
         g = done.gidx;
         f = done.flow_id;
         ls = live[id];
+        done_count++;
+        if (last_done_cycle == cycle - 1 && last_done_ctx / CTX_WAYS == done.ctx_idx / CTX_WAYS) begin
+          done_pairs_set++;
+          if (last_done_ctx == done.ctx_idx) done_pairs_ctx++;
+        end
+        last_done_cycle = cycle;
+        last_done_ctx = done.ctx_idx;
         model[f].states[g] = ls.threads[g].err ?
             start_state_of(ls.start.slot, ls.threads[g].group) : ls.threads[g].final_state;
         ls.dones_left--;
@@ -777,6 +844,12 @@ module tb_fcm_ctx;
         if (drain_q[i].due <= cycle) begin
           drained_valid <= 1'b1;
           drained <= ctx_idx_t'(drain_q[i].ctx_idx);
+          if (last_drain_cycle == cycle - 1 &&
+              last_drain_ctx / CTX_WAYS == drain_q[i].ctx_idx / CTX_WAYS) begin
+            drain_pairs_set++;
+          end
+          last_drain_cycle = cycle;
+          last_drain_ctx = drain_q[i].ctx_idx;
           drained_count++;
           ctx_undrained[drain_q[i].ctx_idx]--;
           flow_undrained[drain_q[i].flow]--;
@@ -934,18 +1007,69 @@ module tb_fcm_ctx;
     return n;
   endfunction
 
-  // Clear the context array and open the inputs
+  // Measure the creation rate after the warm-up, in cycles in which the manager
+  // has work: a segment offered at its input, or threads of a started segment
+  // still to create. In the other cycles every flow waits for its completions,
+  // which arrive one a cycle at most.
+  always @(negedge clk) begin
+    if (rst_n && min_rate != 0) begin
+      if (!window_open && creates >= rate_skip && creates != 0) begin
+        window_open = 1'b1;
+        window_base = creates;
+        window_done_base = done_count;
+        $display("tb_fcm_ctx: rate window opens at cycle %0d", cycle);
+      end
+      if (window_open && finished_count < num_segs * 3 / 4) begin
+        window_cycles++;
+        if (start_valid || owed_threads != 0) window_busy++;
+        if (done_valid && !done_ready) window_done_stalls++;
+        window_creates = creates - window_base;
+        window_dones = done_count - window_done_base;
+      end
+    end
+  end
+
+  // Keep every port closed until the sweep has finished, and time it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_release = -1;
+      ready_cycle   = -1;
+    end else begin
+      if (reset_release < 0) reset_release = cycle;
+      if (!init_done) begin
+        if (start_ready || done_ready || ctx_rd_resp_ready || ctx_wr_resp_ready) begin
+          fail("a port is open before the block is ready");
+        end
+        if (seg_start_valid || create_valid != '0 || finish_valid || ctx_rd_valid || ctx_wr_valid)
+          fail("an output is valid before the block is ready");
+      end else if (ready_cycle < 0) begin
+        ready_cycle = cycle;
+        if (init_checks == 0) first_ready = cycle;
+        init_checks++;
+        $display("tb_fcm_ctx: ready %0d cycles after reset", ready_cycle - reset_release);
+        if (max_init != 0 && ready_cycle - reset_release > max_init) begin
+          fail($sformatf("ready after %0d cycles, expected at most %0d", ready_cycle - reset_release,
+                         max_init));
+        end
+      end
+    end
+  end
+
+  // Clear the context array and open the inputs. The clear is requested in the
+  // first cycle after the block is ready.
   task automatic clear_contexts();
     longint limit;
+    longint asked;
     wait (init_done);
-    @(posedge clk);
     clearing = 1'b1;
     clear_writes = 0;
     clear_start <= 1'b1;
     @(posedge clk);
+    asked = cycle;
     clear_start <= 1'b0;
     limit = cycle + 20000;
     while (!clear_done && cycle < limit) @(posedge clk);
+    if (asked != ready_cycle) fail("clear not requested in the first ready cycle");
     if (!clear_done) fail("context clear did not finish");
     @(posedge clk);
     clearing = 1'b0;
@@ -982,6 +1106,7 @@ module tb_fcm_ctx;
       end
     end
     live.delete();
+    seg_id_used = '{default: 0};
     done_q.delete();
     drain_q.delete();
     rd_q.delete();
@@ -1018,12 +1143,21 @@ module tb_fcm_ctx;
     active_slot = 1'b0;
     pausing = 1'b0;
     clearing = 1'b0;
+    first_accept = -1;
+    last_start_cycle = -10;
+    last_done_cycle = -10;
+    last_drain_cycle = -10;
+    finish_cycle = '{default: -10};
+
+    // Offer a segment before the block is ready, to be taken in its first
+    // ready cycle, on an array that starts out cleared
     for (int l = 0; l < (1 << (CTX_FLOWS - 1)); l++) begin
-      mem[(CTX_BASE>>6)+l] = {16{32'hA5A5_0F0F}};
+      mem[(CTX_BASE>>6)+l] = first_cycle ? '0 : {16{32'hA5A5_0F0F}};
     end
+    input_open = first_cycle;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    clear_contexts();
+    if (!first_cycle) clear_contexts();
 
     // Run the segments, flipping the active slot between starts
     last_flip = cycle;
@@ -1088,14 +1222,33 @@ module tb_fcm_ctx;
            ));
     end
     if (rebinds != exp_rebinds) fail($sformatf("rebinds %0d, expected %0d", rebinds, exp_rebinds));
+    if (init_checks == 0) fail("the block never became ready");
+    if (first_cycle && first_accept != first_ready) begin
+      fail($sformatf("first segment taken in cycle %0d, ready in cycle %0d", first_accept,
+                     first_ready));
+    end
 
-    // Thread creation rate in threads per 100 cycles
+    // Thread creation rate in threads per 100 cycles with work, after the warm-up
     if (creates > 1) begin
+      $display("tb_fcm_ctx: %0d threads created, %0d per 100 cycles over the whole run", creates,
+               int'((longint'(creates) * 100) / (last_create - first_create + 1)));
+    end
+    if (min_rate != 0) begin
       int rate;
-      rate = int'((longint'(creates) * 100) / (last_create - first_create + 1));
-      $display("tb_fcm_ctx: %0d threads created, %0d per 100 cycles", creates, rate);
-      if (rate < min_rate)
-        fail($sformatf("creation rate %0d per 100 cycles, expected %0d", rate, min_rate));
+      if (window_busy == 0) begin
+        fail("no cycle in the rate window");
+      end else begin
+        rate = int'((longint'(window_creates) * 100) / window_busy);
+        $display("tb_fcm_ctx: rate window %0d cycles, %0d with work, %0d threads, %0d completions",
+                 window_cycles, window_busy, window_creates, window_dones);
+        $display("tb_fcm_ctx: %0d threads per 100 cycles with work, %0d per 100 cycles, %0d completions per 100 cycles",
+                 rate, int'((longint'(window_creates) * 100) / window_cycles),
+                 int'((longint'(window_dones) * 100) / window_cycles));
+        $display("tb_fcm_ctx: %0d completions held back in the window", window_done_stalls);
+        if (rate < min_rate)
+          fail($sformatf("creation rate %0d per 100 cycles, expected %0d", rate, min_rate));
+        if (window_done_stalls != 0) fail("completions held back while segments started");
+      end
     end
 
     // Each scenario must have reached its corner
@@ -1106,6 +1259,13 @@ module tb_fcm_ctx;
       fail("no start waited on a pinned set");
     if (expected_corner == "refused" && set_failures == 0) fail("no segment refused for its set");
     if (expected_corner == "rebind" && rebinds == 0) fail("no rebind seen");
+    if (expected_corner == "same_set" &&
+        (start_pairs_set == 0 || done_pairs_set == 0 || drain_pairs_set == 0)) begin
+      fail("back-to-back starts, completions and drains of one set not all seen");
+    end
+    if (expected_corner == "same_ctx" && (done_pairs_ctx == 0 || quick_restarts == 0)) begin
+      fail("back-to-back completions and restarts of one context not both seen");
+    end
     if (expected_corner == "read_err" && read_errs == 0) fail("no context read error seen");
     if (expected_corner == "write_err" && write_errs == 0) fail("no context write error seen");
     $display("tb_fcm_ctx: %0d segments, %0d misses, %0d write-backs, %0d read errors",
@@ -1114,6 +1274,10 @@ module tb_fcm_ctx;
     $display("tb_fcm_ctx: %0d write errors, %0d refused, %0d rebinds, %0d cycles of full-set wait",
              write_errs, set_failures, rebinds, full_set_waits);
     $display("tb_fcm_ctx: %0d starts met their own write-back", wb_races);
+    $display("tb_fcm_ctx: back to back in one set: %0d starts, %0d completions, %0d drains",
+             start_pairs_set, done_pairs_set, drain_pairs_set);
+    $display("tb_fcm_ctx: %0d completion pairs of one context, %0d restarts within 3 cycles",
+             done_pairs_ctx, quick_restarts);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
