@@ -4,45 +4,45 @@ module txd_ctx_lookup
   import txd_pkg::*;
   import txd_fcm_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_run,
-    input  logic                       i_sweep,
-    input  logic     [SWEEP_ROW_W-1:0] i_sweep_row,
-    input  logic                       i_start_valid,
-    output logic                       o_start_ready,
-    input  seg_desc_t                  i_start,
-    input  logic                       i_hit_room,
-    input  logic                       i_hold,
-    input  logic                       i_wb_resp_valid,
-    output logic                       o_wb_resp_take,
-    input  wb_resp_t                   i_wb_resp,
-    input  logic                       i_wb_free_any,
-    input  logic                       i_drained_valid,
-    input  ctx_idx_t                   i_drained,
-    input  freed_row_t                 i_look_freed,
-    input  cleared_row_t               i_look_cleared,
-    output logic                       o_look_re,
-    output set_t                       o_look_set,
-    output logic                       o_s1_valid,
-    output logic                       o_found,
-    output logic                       o_found_read,
-    output seg_desc_t                  o_found_desc,
-    output ctx_idx_t                   o_found_idx,
-    output logic                       o_found_read_err,
-    output logic                       o_found_write_err,
-    output logic                       o_found_failed,
-    output logic                       o_install,
-    output miss_id_t                   o_install_id,
-    output logic                       o_writeback,
-    output ctx_idx_t                   o_writeback_idx,
-    output flow_id_t                   o_writeback_flow,
-    input  logic                       i_fill,
-    input  miss_id_t                   i_fill_id,
-    input  logic                       i_fill_err,
-    output ctx_idx_t                   o_fill_idx,
-    output flow_id_t                   o_fill_flow,
-    output logic                       o_misses_busy
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_run,
+    input  logic                           i_sweep,
+    input  logic         [SWEEP_ROW_W-1:0] i_sweep_row,
+    input  logic                           i_start_valid,
+    output logic                           o_start_ready,
+    input  seg_desc_t                      i_start,
+    input  logic                           i_hit_room,
+    input  logic                           i_hold,
+    input  logic                           i_wb_resp_valid,
+    output logic                           o_wb_resp_take,
+    input  wb_resp_t                       i_wb_resp,
+    input  logic                           i_wb_free_any,
+    input  logic                           i_drained_valid,
+    input  ctx_idx_t                       i_drained,
+    input  freed_row_t                     i_look_freed,
+    input  cleared_row_t                   i_look_cleared,
+    output logic                           o_look_re,
+    output set_t                           o_look_set,
+    output logic                           o_s1_valid,
+    output logic                           o_found,
+    output logic                           o_found_read,
+    output seg_desc_t                      o_found_desc,
+    output ctx_idx_t                       o_found_idx,
+    output logic                           o_found_read_err,
+    output logic                           o_found_write_err,
+    output logic                           o_found_failed,
+    output logic                           o_install,
+    output miss_id_t                       o_install_id,
+    output logic                           o_writeback,
+    output ctx_idx_t                       o_writeback_idx,
+    output flow_id_t                       o_writeback_flow,
+    input  logic                           i_fill,
+    input  miss_id_t                       i_fill_id,
+    input  logic                           i_fill_err,
+    output ctx_idx_t                       o_fill_idx,
+    output flow_id_t                       o_fill_flow,
+    output logic                           o_misses_busy
 );
 
   localparam int RETRY_DEPTH = 8;
@@ -224,8 +224,8 @@ module txd_ctx_lookup
   );
 
   // Forward the rows written in this cycle and the last one, which the RAM read missed
-  assign s1_set = s1_rec_r.wb_done ? idx_set(s1_rec_r.wb.idx) : s1_rec_r.desc.flow_id[SET_W-1:0];
-  assign s1_tag = s1_rec_r.desc.flow_id[FLOW_ID_W-1:SET_W];
+  assign s1_set  = s1_rec_r.wb_done ? idx_set(s1_rec_r.wb.idx) : s1_rec_r.desc.flow_id[SET_W-1:0];
+  assign s1_tag  = s1_rec_r.desc.flow_id[FLOW_ID_W-1:SET_W];
   assign s1_look = s1_valid_r && !s1_rec_r.wb_done;
 
   always_comb begin
@@ -259,7 +259,7 @@ module txd_ctx_lookup
   end
 
   always_comb begin
-    hit_way = '0;
+    hit_way  = '0;
     idle_way = '0;
     for (int w = CTX_WAYS - 1; w >= 0; w--) begin
       if (way_match[w]) hit_way = way_t'(w);
@@ -308,8 +308,8 @@ module txd_ctx_lookup
 
   always_comb begin
     for (int b = 0; b < BORROWS; b++) begin
-      borrow_free[b] = !borrow_valid_r[b];
-      borrow_mine[b] = borrow_valid_r[b] && borrow_flow_r[b] == s1_rec_r.desc.flow_id;
+      borrow_free[b]  = !borrow_valid_r[b];
+      borrow_mine[b]  = borrow_valid_r[b] && borrow_flow_r[b] == s1_rec_r.desc.flow_id;
       borrow_drain[b] = borrow_valid_r[b] && i_drained_valid && borrow_idx_r[b] == i_drained;
     end
   end
@@ -349,7 +349,7 @@ module txd_ctx_lookup
     way_t touched;
     logic touch;
     row_new = row;
-    touch = 1'b0;
+    touch   = 1'b0;
     touched = hit_way;
     if (s1_valid_r && s1_rec_r.wb_done) begin
       row_new[idx_way(s1_rec_r.wb.idx)].busy = 1'b0;
@@ -524,7 +524,11 @@ module txd_ctx_lookup
   a_wb_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r && s1_rec_r.wb_done |->
-      row[idx_way(s1_rec_r.wb.idx)].busy && row[idx_way(s1_rec_r.wb.idx)].res)
+      row[idx_way(
+      s1_rec_r.wb.idx
+  )].busy && row[idx_way(
+      s1_rec_r.wb.idx
+  )].res)
   else $error("txd_ctx_lookup: write-back done on an idle way");
   a_fill_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

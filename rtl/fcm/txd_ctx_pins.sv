@@ -4,18 +4,18 @@ module txd_ctx_pins
   import txd_pkg::*;
   import txd_fcm_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_sweep,
-    input  logic [  SWEEP_ROW_W-1:0] i_sweep_row,
-    input  logic                     i_drained_valid,
-    input  ctx_idx_t                 i_drained,
-    input  logic                     i_idle_valid,
-    input  ctx_idx_t                 i_idle_idx,
-    input  logic                     i_look_re,
-    input  set_t                     i_look_set,
-    output freed_row_t               o_look_freed,
-    output cleared_row_t             o_look_cleared
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_sweep,
+    input  logic         [SWEEP_ROW_W-1:0] i_sweep_row,
+    input  logic                           i_drained_valid,
+    input  ctx_idx_t                       i_drained,
+    input  logic                           i_idle_valid,
+    input  ctx_idx_t                       i_idle_idx,
+    input  logic                           i_look_re,
+    input  set_t                           i_look_set,
+    output freed_row_t                     o_look_freed,
+    output cleared_row_t                   o_look_cleared
 );
 
   localparam int FREED_W = $bits(freed_row_t);

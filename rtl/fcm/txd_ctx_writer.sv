@@ -291,8 +291,9 @@ module txd_ctx_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resp && !resp_clear |-> respq_in_ready)
   else $error("txd_ctx_writer: response queue overflow");
   a_resps_tracked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(respq_level) <= $countones(wb_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(respq_level) <= $countones(
+      wb_valid_r
+  ))
   else $error("txd_ctx_writer: queued response without an entry");
   a_writes_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wbq_level) <= $countones(wb_valid_r))

@@ -353,13 +353,13 @@ module txd_fcm_start
   // group on each port. The first may go in the start record's own cycle
   // because the create queue adds a cycle before the cluster sees it.
   assign c2_left = c2_r.count - 3'(c2_gidx_r);
-  assign c2_go = c2_valid_r && (c2_sent_r || (seg_start_valid_r && i_seg_start_ready));
+  assign c2_go   = c2_valid_r && (c2_sent_r || (seg_start_valid_r && i_seg_start_ready));
 
   if (CREATE_PORTS > 1) begin : g_two_ports
     logic first_any;
     logic second_any;
     logic first_port;
-    assign first_any = port_any[prefer_port_r] || port_any[!prefer_port_r];
+    assign first_any  = port_any[prefer_port_r] || port_any[!prefer_port_r];
     assign second_any = port_any[0] && port_any[1];
     assign first_port = port_any[prefer_port_r] ? prefer_port_r : !prefer_port_r;
     always_comb begin
@@ -367,7 +367,7 @@ module txd_fcm_start
       port_gidx[0] = c2_gidx_r;
       port_gidx[1] = c2_gidx_r;
       if (c2_go && first_any) begin
-        port_fire[first_port] = 1'b1;
+        port_fire[first_port]  = 1'b1;
         port_gidx[!first_port] = c2_gidx_r + 1'b1;
         if (second_any && c2_left >= 3'd2) begin
           port_fire[!first_port] = 1'b1;
@@ -571,8 +571,7 @@ module txd_fcm_start
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(credit_r[l]) <= LANE_THREADS)
     else $error("txd_fcm_start: lane credit above %0d", LANE_THREADS);
     a_credit_taken :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        credit_take[l] |-> credit_r[l] != '0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_take[l] |-> credit_r[l] != '0)
     else $error("txd_fcm_start: thread created on a lane without credit");
     a_credit_return :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -572,7 +572,7 @@ module tb_fcm_ctx;
         end
         if (cycle - finish_cycle[start.flow_id] <= 3) quick_restarts++;
         last_start_cycle = cycle;
-        last_start_set = start.flow_id % SETS;
+        last_start_set   = start.flow_id % SETS;
         start_valid <= 1'b0;
       end
       if (finish_valid && finish_ready) begin
@@ -792,8 +792,8 @@ module tb_fcm_ctx;
         int f;
         live_seg_t ls;
         id = done.seg_id;
-        g = done.gidx;
-        f = done.flow_id;
+        g  = done.gidx;
+        f  = done.flow_id;
         ls = live[id];
         done_count++;
         if (last_done_cycle == cycle - 1 && last_done_ctx / CTX_WAYS == done.ctx_idx / CTX_WAYS) begin
@@ -849,7 +849,7 @@ module tb_fcm_ctx;
             drain_pairs_set++;
           end
           last_drain_cycle = cycle;
-          last_drain_ctx = drain_q[i].ctx_idx;
+          last_drain_ctx   = drain_q[i].ctx_idx;
           drained_count++;
           ctx_undrained[drain_q[i].ctx_idx]--;
           flow_undrained[drain_q[i].flow]--;
@@ -1024,7 +1024,7 @@ module tb_fcm_ctx;
         if (start_valid || owed_threads != 0) window_busy++;
         if (done_valid && !done_ready) window_done_stalls++;
         window_creates = creates - window_base;
-        window_dones = done_count - window_done_base;
+        window_dones   = done_count - window_done_base;
       end
     end
   end
@@ -1048,8 +1048,9 @@ module tb_fcm_ctx;
         init_checks++;
         $display("tb_fcm_ctx: ready %0d cycles after reset", ready_cycle - reset_release);
         if (max_init != 0 && ready_cycle - reset_release > max_init) begin
-          fail($sformatf("ready after %0d cycles, expected at most %0d", ready_cycle - reset_release,
-                         max_init));
+          fail($sformatf(
+               "ready after %0d cycles, expected at most %0d", ready_cycle - reset_release, max_init
+               ));
         end
       end
     end
@@ -1224,8 +1225,8 @@ module tb_fcm_ctx;
     if (rebinds != exp_rebinds) fail($sformatf("rebinds %0d, expected %0d", rebinds, exp_rebinds));
     if (init_checks == 0) fail("the block never became ready");
     if (first_cycle && first_accept != first_ready) begin
-      fail($sformatf("first segment taken in cycle %0d, ready in cycle %0d", first_accept,
-                     first_ready));
+      fail($sformatf(
+           "first segment taken in cycle %0d, ready in cycle %0d", first_accept, first_ready));
     end
 
     // Thread creation rate in threads per 100 cycles with work, after the warm-up
@@ -1241,9 +1242,10 @@ module tb_fcm_ctx;
         rate = int'((longint'(window_creates) * 100) / window_busy);
         $display("tb_fcm_ctx: rate window %0d cycles, %0d with work, %0d threads, %0d completions",
                  window_cycles, window_busy, window_creates, window_dones);
-        $display("tb_fcm_ctx: %0d threads per 100 cycles with work, %0d per 100 cycles, %0d completions per 100 cycles",
-                 rate, int'((longint'(window_creates) * 100) / window_cycles),
-                 int'((longint'(window_dones) * 100) / window_cycles));
+        $display(
+            "tb_fcm_ctx: %0d threads per 100 cycles with work, %0d per 100 cycles, %0d completions per 100 cycles",
+            rate, int'((longint'(window_creates) * 100) / window_cycles),
+            int'((longint'(window_dones) * 100) / window_cycles));
         $display("tb_fcm_ctx: %0d completions held back in the window", window_done_stalls);
         if (rate < min_rate)
           fail($sformatf("creation rate %0d per 100 cycles, expected %0d", rate, min_rate));
