@@ -8,7 +8,7 @@ Clock and reset
 
 The block runs on one clock, ``i_clk``, at 400 MHz. The reset ``i_rst_n`` is synchronous and active low. There is no other clock or reset.
 
-Reset clears all control state. RAM contents are not cleared, so the valid bits of the pending-flow table, the context cache and the L2 tags are swept after reset. From the first rising edge of ``i_clk`` with ``i_rst_n`` low until the sweep has finished, no port accepts a transfer: TREADY, AWREADY, WREADY, ARREADY, RREADY and BREADY are low, and no output valid is asserted. The block is ready at most 2,200 cycles after ``i_rst_n`` goes high, and ``STATUS.ready`` reads 1 from then on. The AXI4-Lite port accepts its first transfer in the cycle the block becomes ready.
+Reset clears all control state. RAM contents are not cleared, so the valid bits of the pending-flow table, the context cache and the L2 tags are swept after reset, and so are the context cache's pin counts, write-error holds and LRU ages. From the first rising edge of ``i_clk`` with ``i_rst_n`` low until the sweep has finished, no port accepts a transfer: TREADY, AWREADY, WREADY, ARREADY, RREADY and BREADY are low, and no output valid is asserted. The block is ready at most 2,200 cycles after ``i_rst_n`` goes high, and ``STATUS.ready`` reads 1 from then on. The context cache is ready CTX_ENTRIES / 32 + 1 cycles after ``i_rst_n`` goes high (257 cycles at full size), so the free lists of the ingress set this figure. The AXI4-Lite port accepts its first transfer in the cycle the block becomes ready.
 
 The packet input stays closed (TREADY low) after the block is ready, until the first COMMIT has completed. The first COMMIT after a reset also clears the flow context array in DRAM, because a reset does not clear DRAM and a context left valid from before the reset would otherwise be resumed with the wrong rule set.
 

@@ -192,6 +192,12 @@ The flow context manager pops the start queue, takes the head segment of that fl
 
 The context cache is 4-way set-associative with LRU replacement and write-back to a DRAM array indexed by flow ID. A context is pinned while its flow is scanning, has a segment whose done token has not yet left the match unit, or has a context transfer in flight. Flows that only have pending segments are not pinned and may be evicted. The manager tracks every write-back until its response, and a fetch of a flow whose write-back is outstanding is served from the write-back buffer or waits. Context misses are handled out of order across flows. Thread completions never wait behind a start that is blocked on a context miss or on lane credits.
 
+The tags and way state of a set share one RAM row, which holds for each way the tag, the resident, busy and write-error bits, a count of started segments, a scan parity and the LRU age. The lookup reads the row in the cycle it selects a request, decides hit, fetch, write-back or retry in the next cycle and writes the row a cycle later. The two rows still on their way into the RAM are forwarded, so the lookup takes one request every cycle, even when consecutive requests fall in one set. Write-back responses and the replays of filled misses pass through the same lookup, so the row has a single writer. Drained done tokens and finished segments are counted in RAMs of their own, one row per set, each updated by a read-modify-write with the previous row forwarded. The lookup reads a copy of these counts, which can lag by two cycles. A lagging count only keeps a way held a little longer. The group masks of scanning segments are kept the same way, one row per set. The start stages create up to two threads a cycle, one on each half of the clusters.
+
+A flow end marks the context invalid when its segment starts rather than when it finishes. Nothing can see the difference, because the scan holds the context until the finish.
+
+When every way of a set is held by a write error, a segment that misses in that set is refused. It borrows a held way whose flow is idle, that is neither scanning nor with a done token in the match unit, for its start record and done token, and the held flow waits until that token has drained. A flow fetches no context while it has refused segments whose tokens have not drained, and its next refused segments borrow the same way, so its tokens stay in order. Up to four ways are lent at a time, and a refused segment that finds no idle held way retries.
+
 Match unit
 ----------
 
@@ -232,7 +238,7 @@ The miss, fill and wake rules and the context fetch and write-back rules were mo
 Reset
 -----
 
-Reset clears all control state. Valid bits that live in RAM are cleared by a sweep after reset, and free lists are initialised by counters. No port accepts a transfer until every sweep has finished. The first COMMIT after reset clears the DRAM context array before it loads the class maps, so that contexts left valid from before the reset are never resumed.
+Reset clears all control state. Valid bits that live in RAM are cleared by a sweep after reset, and free lists are initialised by counters. The context cache keeps its way state, counts and group masks in RAMs of eight banks by set, and the sweep writes one row of every bank per cycle. No port accepts a transfer until every sweep has finished. The first COMMIT after reset clears the DRAM context array before it loads the class maps, so that contexts left valid from before the reset are never resumed.
 
 Budgets
 -------
