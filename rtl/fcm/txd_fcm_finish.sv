@@ -34,6 +34,7 @@ module txd_fcm_finish
 
   localparam int DONE_FIN_DEPTH = 4;
   localparam int DONE_FIN_LEVEL_W = $clog2(DONE_FIN_DEPTH + 1);
+  localparam int DONE_FIN_FIRST = 2;
 
   logic d1_valid_r;
   // Saving a state needs neither the sequence nor the end offset of the completion
@@ -168,9 +169,12 @@ module txd_fcm_finish
       .o_level    (dfin_level)
   );
 
-  // Alternate between completed and unscanned segments
+  // Alternate between completed and unscanned segments. Completed segments go
+  // first once two are waiting, so that completions are never held back behind
+  // segments that the start stages finish.
   assign out_load = i_ready && (!out_valid_r || i_finish_ready);
-  assign pick_done = out_load && dfin_valid && (!prefer_fin_r || !i_fin_valid);
+  assign pick_done = out_load && dfin_valid &&
+      (!prefer_fin_r || !i_fin_valid || 32'(dfin_level) >= DONE_FIN_FIRST);
   assign pick_fin = out_load && i_fin_valid && !pick_done;
   assign o_fin_ready = pick_fin;
   assign pick = pick_done ? dfin : i_fin;

@@ -112,6 +112,12 @@ module txd_fcm_start
   gidx_t c2_gidx_r;
   plan_t c2_r;
   logic [2:0] c2_left;
+  logic c2_free;
+  logic next_valid_r;
+  logic next_sent_r;
+  plan_t next_r;
+  logic start_sent;
+  logic load_scan;
   logic c2_last;
   logic c2_go;
   logic create_fire;
@@ -268,7 +274,7 @@ module txd_fcm_start
   // Announce the segment, write its context and account the versions
   assign seg_out_free = !seg_start_valid_r || i_seg_start_ready;
   assign unbind_ok = !c1_r.unbind || !i_unbind_busy;
-  assign thread_ok = !c1_r.scan || !c2_valid_r || (create_fire && c2_last);
+  assign thread_ok = !c1_r.scan || !next_valid_r || c2_free;
   assign fin_ok = c1_r.scan || (32'(fin_level) + 32'(fin_wait_r)) < FIN_DEPTH;
   assign o_commit_req = c1_valid_r && c1_r.has_commit && seg_out_free && unbind_ok &&
       thread_ok && fin_ok;
@@ -350,10 +356,11 @@ module txd_fcm_start
   );
 
   // Create up to two threads a cycle once the start record leaves, the next
-  // group on each port. The first may go in the start record's own cycle
+  // group on each port. A second segment waits behind the current one, so the
+  // announce stage can pass unscanned segments while threads are created. The first may go in the start record's own cycle
   // because the create queue adds a cycle before the cluster sees it.
   assign c2_left = c2_r.count - 3'(c2_gidx_r);
-  assign c2_go   = c2_valid_r && (c2_sent_r || (seg_start_valid_r && i_seg_start_ready));
+  assign c2_go   = c2_valid_r && (c2_sent_r || start_sent);
 
   if (CREATE_PORTS > 1) begin : g_two_ports
     logic first_any;
@@ -385,26 +392,48 @@ module txd_fcm_start
   assign create_fire = port_fire != '0;
   assign c2_last = create_count >= c2_left;
 
+  // Move the next segment up as the current one creates its last thread. The
+  // start record that leaves belongs to the latest segment taken.
+  assign start_sent = seg_start_valid_r && i_seg_start_ready;
+  assign load_scan = c1_fire && c1_r.scan;
+  assign c2_free = !c2_valid_r || (create_fire && c2_last);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       c2_valid_r <= 1'b0;
       c2_sent_r <= 1'b0;
       c2_gidx_r <= '0;
+      next_valid_r <= 1'b0;
+      next_sent_r <= 1'b0;
       prefer_port_r <= '0;
     end else begin
-      if (c1_fire && c1_r.scan) begin
-        c2_valid_r <= 1'b1;
-        c2_sent_r  <= 1'b0;
-        c2_gidx_r  <= '0;
+      if (c2_free) begin
+        c2_gidx_r <= '0;
+        if (next_valid_r) begin
+          c2_valid_r <= 1'b1;
+          c2_sent_r <= next_sent_r || start_sent;
+          next_valid_r <= load_scan;
+          next_sent_r <= 1'b0;
+        end else begin
+          c2_valid_r <= load_scan;
+          c2_sent_r  <= 1'b0;
+        end
       end else begin
         if (create_fire) begin
           c2_gidx_r <= c2_gidx_r + gidx_t'(create_count);
-          if (c2_last) begin
-            c2_valid_r <= 1'b0;
-          end
         end
-        if (seg_start_valid_r && i_seg_start_ready) begin
-          c2_sent_r <= 1'b1;
+        if (next_valid_r) begin
+          if (start_sent) begin
+            next_sent_r <= 1'b1;
+          end
+        end else begin
+          if (start_sent) begin
+            c2_sent_r <= 1'b1;
+          end
+          if (load_scan) begin
+            next_valid_r <= 1'b1;
+            next_sent_r  <= 1'b0;
+          end
         end
       end
       // Alternate the port of single threads
@@ -415,8 +444,11 @@ module txd_fcm_start
   end
 
   always_ff @(posedge i_clk) begin
-    if (c1_fire && c1_r.scan) begin
-      c2_r <= c1_r.plan;
+    if (c2_free) begin
+      c2_r <= next_valid_r ? next_r : c1_r.plan;
+    end
+    if (load_scan && (next_valid_r ? c2_free : !c2_free)) begin
+      next_r <= c1_r.plan;
     end
   end
 
@@ -551,6 +583,9 @@ module txd_fcm_start
   a_start_before_threads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) create_fire |-> c2_go)
   else $error("txd_fcm_start: thread created before its segment start");
+  a_next_after_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_valid_r |-> c2_valid_r && c2_sent_r)
+  else $error("txd_fcm_start: waiting segment ahead of an unsent one");
   a_groups_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       create_fire |-> create_count <= c2_left && c2_left != '0)
