@@ -45,6 +45,9 @@ rtl/l2/txd_axi_master.sv
 rtl/l2/txd_l2.sv
 rtl/l2/txd_l2_bank.sv
 rtl/match/txd_match.sv
+rtl/match/txd_match_intake.sv
+rtl/match/txd_match_follow.sv
+rtl/match/txd_match_bank.sv
 rtl/match/txd_match_merge.sv
 rtl/match/txd_match_pool.sv
 rtl/match/txd_match_walk.sv

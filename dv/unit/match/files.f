@@ -11,6 +11,9 @@ rtl/lib/txd_ram_1rw.sv
 rtl/lib/txd_ram_1r1w.sv
 rtl/match/txd_match_pool.sv
 rtl/match/txd_match_walk.sv
+rtl/match/txd_match_intake.sv
+rtl/match/txd_match_follow.sv
+rtl/match/txd_match_bank.sv
 rtl/match/txd_match_merge.sv
 rtl/match/txd_match.sv
 dv/unit/match/tb_match.sv
