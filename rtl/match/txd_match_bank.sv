@@ -12,6 +12,8 @@ module txd_match_bank
     input  logic      i_rst_n,
     input  logic      i_new_go,
     input  op_t       i_new_op,
+    input  logic      i_fresh,
+    input  bank_row_t i_fresh_row,
     output logic      o_follow_first,
     output logic      o_link_we,
     output pool_idx_t o_link_waddr,
@@ -23,7 +25,6 @@ module txd_match_bank
     input  logic      i_pop_take,
     output pop_t      o_pop_head,
     output logic      o_enter,
-    output logic      o_start,
     output item_t     o_item
 );
 
@@ -45,6 +46,8 @@ module txd_match_bank
   } stage2_t;
 
   logic [BANK_ROWS-1:0] ctx_init_r;
+  logic [BANK_ROWS-1:0] fresh_r;
+  logic s1_fresh;
   logic [1:0] pending;
   logic room_pop;
   logic op_valid;
@@ -128,6 +131,8 @@ module txd_match_bank
       .o_rdata(flow_rdata)
   );
 
+  assign s1_fresh = s1_r.kind == OP_ENTER && fresh_r[ctx_row(s1_r.ctx_idx)];
+
   // Forward the state being written and the one written a cycle ago, which
   // the RAM missed
   always_comb begin
@@ -138,8 +143,16 @@ module txd_match_bank
     end else begin
       flow_cur = flow_rdata;
     end
-    if (s1_r.kind == OP_START && !ctx_init_r[ctx_row(s1_r.ctx_idx)]) begin
+    if ((s1_r.kind == OP_START || s1_fresh) && !ctx_init_r[ctx_row(s1_r.ctx_idx)]) begin
       flow_cur = '0;
+    end
+
+    // Apply a marked segment start with the first record of the segment
+    if (s1_fresh) begin
+      flow_cur.seq = s1_r.item.seq;
+      for (int g = 0; g < MAX_FLOW_GROUPS; g++) begin
+        flow_cur.pos[g] = s1_r.item.group_mask[g] ? '0 : KEY_END;
+      end
     end
   end
 
@@ -276,7 +289,6 @@ module txd_match_bank
   end
 
   assign o_enter = s1_valid_r && s1_r.kind == OP_ENTER;
-  assign o_start = s1_valid_r && s1_r.kind == OP_START;
   assign o_item = s1_r.item;
 
   // Queue the item that left for its pool read
@@ -321,11 +333,16 @@ module txd_match_bank
       s2_r.valid <= 1'b0;
       s3_valid_r <= 1'b0;
       ctx_init_r <= '0;
+      fresh_r <= '0;
     end else begin
       s1_valid_r <= op_valid;
       s2_r.valid <= s2_nxt.valid;
       s3_valid_r <= s2_r.valid;
-      if (s1_valid_r && s1_r.kind == OP_START) ctx_init_r[ctx_row(s1_r.ctx_idx)] <= 1'b1;
+      if (s1_valid_r && (s1_r.kind == OP_START || s1_fresh)) begin
+        ctx_init_r[ctx_row(s1_r.ctx_idx)] <= 1'b1;
+        fresh_r[ctx_row(s1_r.ctx_idx)] <= 1'b0;
+      end
+      if (i_fresh) fresh_r[i_fresh_row] <= 1'b1;
     end
   end
 
@@ -346,6 +363,15 @@ module txd_match_bank
   end
 
 `ifndef SYNTHESIS
+  a_fresh_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fresh |-> !fresh_r[i_fresh_row])
+  else $error("txd_match_bank: segment start before the previous start was applied");
+  a_fresh_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fresh && s1_valid_r && s1_r.kind == OP_ENTER |-> ctx_row(
+      s1_r.ctx_idx
+  ) != i_fresh_row)
+  else $error("txd_match_bank: segment start meets a record of its own flow");
   a_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> ctx_bank(
       s1_r.ctx_idx
@@ -363,7 +389,7 @@ module txd_match_bank
   else $error("txd_match_bank: record for a segment that has not started");
   a_enter_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_valid_r && s1_r.kind == OP_ENTER |-> ctx_init_r[ctx_row(
+      s1_valid_r && s1_r.kind == OP_ENTER |-> s1_fresh || ctx_init_r[ctx_row(
       s1_r.ctx_idx
   )])
   else $error("txd_match_bank: record for a flow with no start record");

@@ -11,7 +11,7 @@ module txd_match_intake
     input  seg_start_t                    i_start,
     input  logic       [NUM_CLUSTERS-1:0] i_accept_valid,
     output logic       [NUM_CLUSTERS-1:0] o_accept_ready,
-    input  accept_t                       i_accept      [NUM_CLUSTERS],
+    input  accept_t                       i_accept       [NUM_CLUSTERS],
     input  logic                          i_done_room,
     input  logic       [  FLOW_BANKS-1:0] i_follow_first,
     input  logic                          i_alloc_valid,
@@ -19,7 +19,12 @@ module txd_match_intake
     output logic                          o_alloc,
     output item_t                         o_alloc_item,
     output logic       [  FLOW_BANKS-1:0] o_new_go,
-    output op_t                           o_new_op      [  FLOW_BANKS]
+    output op_t                           o_new_op       [  FLOW_BANKS],
+    output logic       [  FLOW_BANKS-1:0] o_fresh,
+    output bank_row_t                     o_fresh_row,
+    output logic                          o_seg_err_valid,
+    output seg_id_t                       o_seg_err_id,
+    output logic                          o_seg_err
 );
 
   localparam int CLUSTER_IDX_W = (NUM_CLUSTERS > 1) ? $clog2(NUM_CLUSTERS) : 1;
@@ -45,9 +50,12 @@ module txd_match_intake
   item_t accept_item;
 
   // Choose the operations of this cycle. Each bank takes one: an accept
-  // record, then its own follow-up. A start record lets the records of its
-  // bank go first for up to START_WAIT cycles, and the records of its own
-  // flow wait behind it. Only one operation a cycle may allocate a pool entry.
+  // record, then its own follow-up. A start record with groups only marks
+  // its flow row, and the first record of the segment applies it, so it
+  // takes no bank cycle. The start of an empty segment appends its token
+  // instead. It lets the records of its bank go first for up to START_WAIT
+  // cycles. Records of a flow wait behind its start record, and only one
+  // operation a cycle may allocate a pool entry.
   assign start_bank  = ctx_bank(i_start.ctx_idx);
   assign start_alloc = i_start.group_mask == '0;
 
@@ -65,8 +73,8 @@ module txd_match_intake
     end
   end
 
-  assign start_go = i_start_valid && !i_follow_first[start_bank] &&
-      (!record_waiting[start_bank] || 32'(start_wait_r) >= START_WAIT);
+  assign start_go = i_start_valid && (!start_alloc || !i_follow_first[start_bank] &&
+      (!record_waiting[start_bank] || 32'(start_wait_r) >= START_WAIT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,7 +88,7 @@ module txd_match_intake
 
   always_comb begin
     for (int b = 0; b < FLOW_BANKS; b++) begin
-      bank_open[b] = !i_follow_first[b] && !(start_go && start_bank == bank_t'(b));
+      bank_open[b] = !i_follow_first[b] && !(start_go && start_alloc && start_bank == bank_t'(b));
     end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       accept_req[c] = i_accept_valid[c] && bank_open[cluster_bank[c]] &&
@@ -170,11 +178,19 @@ module txd_match_intake
     accept_op.item = accept_item;
     accept_op.idx = i_alloc_idx;
     for (int b = 0; b < FLOW_BANKS; b++) begin
-      o_new_go[b] = (start_go && start_bank == bank_t'(b)) ||
+      o_new_go[b] = (start_go && start_alloc && start_bank == bank_t'(b)) ||
           (accept_go && accept_bank == bank_t'(b));
-      o_new_op[b] = (start_go && start_bank == bank_t'(b)) ? start_op : accept_op;
+      o_new_op[b] = (start_go && start_alloc && start_bank == bank_t'(b)) ? start_op : accept_op;
+      o_fresh[b] = start_go && !start_alloc && start_bank == bank_t'(b);
     end
   end
+
+  assign o_fresh_row = ctx_row(i_start.ctx_idx);
+
+  // Record the start error of every segment for its token
+  assign o_seg_err_valid = start_go;
+  assign o_seg_err_id = i_start.seg_id;
+  assign o_seg_err = i_start.err;
 
 `ifndef SYNTHESIS
   a_accept_grant :

@@ -33,6 +33,8 @@ module txd_match_merge
   logic [FLOW_BANKS-1:0] follow_first;
   logic [FLOW_BANKS-1:0] new_go;
   op_t new_op[FLOW_BANKS];
+  logic [FLOW_BANKS-1:0] fresh;
+  bank_row_t fresh_row;
 
   // Pool
   logic alloc_valid;
@@ -53,11 +55,9 @@ module txd_match_merge
 
   // Per-bank results
   logic [FLOW_BANKS-1:0] enter_s1;
-  logic [FLOW_BANKS-1:0] start_s1;
-  // Only the start and completion fields of the records are used here
+  // Only the completion fields of the records are used here
   // verilator lint_off UNUSEDSIGNAL
   item_t s1_item[FLOW_BANKS];
-  item_t start_rec;
   item_t done_rec;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -74,22 +74,27 @@ module txd_match_merge
   pop_t exec_r;
 
   txd_match_intake u_intake (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_start_valid (i_start_valid),
-      .o_start_ready (o_start_ready),
-      .i_start       (i_start),
-      .i_accept_valid(i_accept_valid),
-      .o_accept_ready(o_accept_ready),
-      .i_accept      (i_accept),
-      .i_done_room   (i_done_room),
-      .i_follow_first(follow_first),
-      .i_alloc_valid (alloc_valid),
-      .i_alloc_idx   (alloc_idx),
-      .o_alloc       (alloc),
-      .o_alloc_item  (alloc_item),
-      .o_new_go      (new_go),
-      .o_new_op      (new_op)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start_valid  (i_start_valid),
+      .o_start_ready  (o_start_ready),
+      .i_start        (i_start),
+      .i_accept_valid (i_accept_valid),
+      .o_accept_ready (o_accept_ready),
+      .i_accept       (i_accept),
+      .i_done_room    (i_done_room),
+      .i_follow_first (follow_first),
+      .i_alloc_valid  (alloc_valid),
+      .i_alloc_idx    (alloc_idx),
+      .o_alloc        (alloc),
+      .o_alloc_item   (alloc_item),
+      .o_new_go       (new_go),
+      .o_new_op       (new_op),
+      .o_fresh        (fresh),
+      .o_fresh_row    (fresh_row),
+      .o_seg_err_valid(o_seg_err_valid),
+      .o_seg_err_id   (o_seg_err_id),
+      .o_seg_err      (o_seg_err)
   );
 
   // Pool storage
@@ -140,6 +145,8 @@ module txd_match_merge
         .i_rst_n       (i_rst_n),
         .i_new_go      (new_go[b]),
         .i_new_op      (new_op[b]),
+        .i_fresh       (fresh[b]),
+        .i_fresh_row   (fresh_row),
         .o_follow_first(follow_first[b]),
         .o_link_we     (link_we[b]),
         .o_link_waddr  (link_waddr[b]),
@@ -151,25 +158,19 @@ module txd_match_merge
         .i_pop_take    (pop_take[b]),
         .o_pop_head    (pop_head[b]),
         .o_enter       (enter_s1[b]),
-        .o_start       (start_s1[b]),
         .o_item        (s1_item[b])
     );
   end
 
-  // Completions and start errors come from at most one bank a cycle
+  // Completions come from at most one bank a cycle
   assign o_pending = 2'(enter_s1 != '0);
-  assign o_seg_err_valid = start_s1 != '0;
   assign o_done_valid = (enter_s1 != '0) && done_rec.last;
 
   always_comb begin
-    start_rec = s1_item[0];
-    done_rec  = s1_item[0];
+    done_rec = s1_item[0];
     for (int b = 0; b < FLOW_BANKS; b++) begin
-      if (start_s1[b]) start_rec = s1_item[b];
       if (enter_s1[b]) done_rec = s1_item[b];
     end
-    o_seg_err_id = start_rec.seg_id;
-    o_seg_err = start_rec.err;
     o_done = '0;
     o_done.ctx_idx = done_rec.ctx_idx;
     o_done.flow_id = done_rec.flow_id;
@@ -231,7 +232,7 @@ module txd_match_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(link_we))
   else $error("txd_match_merge: two list appends in one cycle");
   a_one_enter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(enter_s1) && $onehot0(start_s1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(enter_s1))
   else $error("txd_match_merge: two records entered in one cycle");
   a_walker_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> i_walkers_free != '0)
