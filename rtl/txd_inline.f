@@ -47,6 +47,8 @@ rtl/l2/txd_l2_bank.sv
 rtl/match/txd_match.sv
 rtl/match/txd_match_intake.sv
 rtl/match/txd_match_follow.sv
+rtl/match/txd_match_head_sel.sv
+rtl/match/txd_match_pop_q.sv
 rtl/match/txd_match_bank.sv
 rtl/match/txd_match_merge.sv
 rtl/match/txd_match_pool.sv

@@ -8,48 +8,47 @@ module txd_match_bank
     parameter int POP_DEPTH   = 8,
     parameter int FOLLOW_WAIT = 16
 ) (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_new_go,
-    input  op_t       i_new_op,
-    input  logic      i_fresh,
-    input  bank_row_t i_fresh_row,
-    output logic      o_follow_first,
-    output logic      o_link_we,
-    output pool_idx_t o_link_waddr,
-    output link_t     o_link_wdata,
-    output logic      o_link_re,
-    output pool_idx_t o_link_raddr,
-    input  link_t     i_link_rdata,
-    output logic      o_pop_valid,
-    input  logic      i_pop_take,
-    output pop_t      o_pop_head,
-    output logic      o_enter,
-    output item_t     o_item
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_new_go,
+    input  op_t             i_new_op,
+    input  logic            i_fresh,
+    input  bank_row_t       i_fresh_row,
+    output logic            o_follow_first,
+    output logic            o_link_we,
+    output pool_idx_t       o_link_waddr,
+    output link_t           o_link_wdata,
+    output logic      [1:0] o_link_re,
+    output pool_idx_t       o_link_raddr  [2],
+    input  link_t           i_link_rdata  [2],
+    output logic            o_pop_valid,
+    input  logic            i_pop_take,
+    output pop_t            o_pop_head,
+    output logic            o_enter,
+    output item_t           o_item
 );
 
   localparam int POP_LEVEL_W = $clog2(POP_DEPTH + 1);
 
-  // Outcome of stage 1 for stage 2
+  // Flow after head selection, on its way to the write
   typedef struct packed {
     logic        valid;
     ctx_idx_t    ctx_idx;
     flow_t flow;
-    logic        pop;
-    gidx_t       pop_gidx;
-    pool_idx_t   pop_idx;
-    logic        pop_accept;
-    logic        refill;
-    logic        pop_held;
-    logic        token;
-    logic        token_err;
+    pop_sel_t    pop;
   } stage2_t;
+
+  // Flow handed to the pop lane
+  typedef struct packed {
+    logic        valid;
+    ctx_idx_t    ctx_idx;
+    flow_t flow;
+  } chain_t;
 
   logic [BANK_ROWS-1:0] ctx_init_r;
   logic [BANK_ROWS-1:0] fresh_r;
-  logic s1_fresh;
-  logic [1:0] pending;
-  logic room_pop;
+  logic [BANK_ROWS-1:0] heads_new_r;
+  logic room_follow;
   logic op_valid;
   op_t op;
 
@@ -61,50 +60,66 @@ module txd_match_bank
   bank_row_t follow_row;
 
   // Pop queue
-  logic pop_push;
-  logic pop_ready;
-  pop_t pop_in;
+  logic [1:0] pop_push;
+  pop_t pop_in[2];
   logic [POP_LEVEL_W-1:0] pop_level;
 
-  // Flow state
-  flow_t flow_rdata;
-  flow_t flow_cur;
-  flow_t flow_new;
-  logic s3_valid_r;
-  ctx_idx_t s3_ctx_r;
-  flow_t s3_flow_r;
-
-  // Stage registers
+  // Record lane
   logic s1_valid_r;
   // Each operation kind uses only some fields of the record
   // verilator lint_off UNUSEDSIGNAL
   op_t s1_r;
   // verilator lint_on UNUSEDSIGNAL
-  stage2_t s2_nxt;
-  stage2_t s2_r;
-
-  // Stage 1 merge signals
-  logic [MAX_FLOW_GROUPS-1:0] head_ok;
+  logic s1_heads_new_r;
+  logic s1_fresh;
+  flow_t flow_rdata;
+  flow_heads_t heads_rdata;
+  flow_t flow_cur;
+  flow_t flow_app;
   logic append;
   gidx_t append_gidx;
   head_t append_head;
-  logic pop_room;
-  logic pop;
-  gidx_t pop_gidx;
-  // The key of a leaving head is not needed
-  // verilator lint_off UNUSEDSIGNAL
-  head_t leave_head;
-  // verilator lint_on UNUSEDSIGNAL
-  pool_idx_t pop_idx;
-  gmask_t seen_next;
+  logic s1_room;
+  logic [MAX_FLOW_GROUPS-1:0] s1_head_ok;
+  stage2_t s2_nxt;
+  stage2_t s2_r;
+  flow_t s2_flow;
+  flow_t flow_new;
+  logic s3_valid_r;
+  ctx_idx_t s3_ctx_r;
+  flow_t s3_flow_r;
 
-  // Issue a follow-up only with room for the pops of every operation in
-  // flight. It goes ahead of new records once it has waited FOLLOW_WAIT
+  // Pop lane
+  chain_t p1_nxt;
+  chain_t p1_r;
+  logic p1_room;
+  // Only the selection's outcome is used in the pop lane
+  // verilator lint_off UNUSEDSIGNAL
+  logic [MAX_FLOW_GROUPS-1:0] p1_head_ok;
+  // verilator lint_on UNUSEDSIGNAL
+  stage2_t p2_nxt;
+  stage2_t p2_r;
+  flow_t p2_flow;
+  flow_t p_flow_new;
+  logic p3_valid_r;
+  ctx_idx_t p3_ctx_r;
+  flow_t p3_flow_r;
+
+  // Follow-ups
+  logic rec_want;
+  logic rec_absorb;
+  logic rec_chain;
+  logic pop_want;
+  logic pop_absorb;
+  logic pop_chain;
+
+  // Issue a queued follow-up only with room for the pops of every operation
+  // in flight. It goes ahead of new records once it has waited FOLLOW_WAIT
   // cycles, so a bank busy with records cannot starve it.
-  assign pending = 2'(s1_valid_r) + 2'(s2_r.valid);
-  assign room_pop = 32'(pop_level) + 32'(pending) < POP_DEPTH;
-  assign o_follow_first = follow_valid && room_pop && follow_waited;
-  assign follow_go = follow_valid && room_pop && !i_new_go;
+  assign room_follow = 32'(pop_level) + 32'(s1_valid_r) + 32'(s2_r.valid) + 32'(p1_r.valid) +
+      32'(p2_r.valid) < POP_DEPTH;
+  assign o_follow_first = follow_valid && room_follow && follow_waited;
+  assign follow_go = follow_valid && room_follow && !i_new_go;
   assign op_valid = follow_go || i_new_go;
 
   always_comb begin
@@ -116,8 +131,9 @@ module txd_match_bank
     end
   end
 
-  // Read the flow state while the operation is chosen, write it back once
-  // the next head of a popped list has been read
+  // Read the flow state while the operation is chosen. The record lane
+  // writes the whole state and the pop lane only the list heads, each into
+  // its own RAM, and heads_new_r tells which RAM holds a row's newest heads.
   txd_ram_1r1w #(
       .WIDTH($bits(flow_t)),
       .DEPTH(BANK_ROWS)
@@ -131,15 +147,34 @@ module txd_match_bank
       .o_rdata(flow_rdata)
   );
 
+  txd_ram_1r1w #(
+      .WIDTH($bits(flow_heads_t)),
+      .DEPTH(BANK_ROWS)
+  ) u_heads_ram (
+      .i_clk  (i_clk),
+      .i_we   (p2_r.valid),
+      .i_waddr(ctx_row(p2_r.ctx_idx)),
+      .i_wdata(flow_heads(p_flow_new)),
+      .i_re   (op_valid),
+      .i_raddr(ctx_row(op.ctx_idx)),
+      .o_rdata(heads_rdata)
+  );
+
   assign s1_fresh = s1_r.kind == OP_ENTER && fresh_r[ctx_row(s1_r.ctx_idx)];
 
-  // Forward the state being written and the one written a cycle ago, which
-  // the RAM missed
+  // Forward the states being written and the ones written a cycle ago,
+  // which the RAMs missed. A flow is never in both lanes in one stage.
   always_comb begin
     if (s2_r.valid && s2_r.ctx_idx == s1_r.ctx_idx) begin
       flow_cur = flow_new;
+    end else if (p2_r.valid && p2_r.ctx_idx == s1_r.ctx_idx) begin
+      flow_cur = p_flow_new;
     end else if (s3_valid_r && s3_ctx_r == s1_r.ctx_idx) begin
       flow_cur = s3_flow_r;
+    end else if (p3_valid_r && p3_ctx_r == s1_r.ctx_idx) begin
+      flow_cur = p3_flow_r;
+    end else if (s1_heads_new_r) begin
+      flow_cur = with_heads(flow_rdata, heads_rdata);
     end else begin
       flow_cur = flow_rdata;
     end
@@ -163,10 +198,6 @@ module txd_match_bank
     append = 1'b0;
     append_gidx = '0;
     append_head = '0;
-    seen_next = '0;
-    s2_nxt = '0;
-    s2_nxt.valid = s1_valid_r;
-    s2_nxt.ctx_idx = s1_r.ctx_idx;
 
     unique case (s1_r.kind)
       OP_START: begin
@@ -213,103 +244,120 @@ module txd_match_bank
       end
       f.tail_idx[append_gidx] = s1_r.idx;
     end
-
-    // Pop at most one head that may leave
-    head_ok  = heads_ready(f);
-
-    pop_gidx = '0;
-    for (int g = MAX_FLOW_GROUPS - 1; g >= 0; g--) begin
-      if (head_ok[g]) pop_gidx = gidx_t'(g);
-    end
-    // A full pop queue holds the pop back, and a follow-up brings the flow
-    // again, so records keep entering while the walkers are busy.
-    pop_room = 32'(pop_level) + 32'(s2_r.valid && s2_r.pop) < POP_DEPTH;
-    pop = s1_valid_r && pop_room && (head_ok != '0);
-    s2_nxt.pop_held = s1_valid_r && !pop_room && (head_ok != '0);
-    leave_head = f.head[pop_gidx];
-    pop_idx = f.head_idx[pop_gidx];
-    o_link_re = 1'b0;
-    o_link_raddr = pop_idx;
-
-    // Pop the head and find the next one
-    if (pop) begin
-      s2_nxt.pop = 1'b1;
-      s2_nxt.pop_gidx = pop_gidx;
-      s2_nxt.pop_idx = pop_idx;
-      s2_nxt.pop_accept = leave_head.accept;
-      if (f.head_idx[pop_gidx] == f.tail_idx[pop_gidx]) begin
-        f.nonempty[pop_gidx] = 1'b0;
-      end else if (o_link_we && o_link_waddr == pop_idx) begin
-        // The link of this head is written in this cycle, and the RAM would
-        // return the old word, so take the appended item directly.
-        f.head[pop_gidx] = append_head;
-        f.head_idx[pop_gidx] = s1_r.idx;
-      end else begin
-        o_link_re = 1'b1;
-        s2_nxt.refill = 1'b1;
-      end
-
-      // The last marker of a segment makes its done token
-      if (leave_head.token) begin
-        s2_nxt.token = 1'b1;
-        s2_nxt.token_err = f.err | leave_head.err;
-        f.seen = '0;
-        f.err = 1'b0;
-      end else if (leave_head.last) begin
-        seen_next = f.seen | gmask_t'(1 << pop_gidx);
-        if (seen_next == leave_head.group_mask) begin
-          s2_nxt.token = 1'b1;
-          s2_nxt.token_err = f.err | leave_head.err;
-          f.seen = '0;
-          f.err = 1'b0;
-        end else begin
-          f.seen = seen_next;
-          f.err  = f.err | leave_head.err;
-        end
-      end
-    end
-
-    s2_nxt.flow = f;
+    flow_app = f;
   end
 
-  // Stage 2: take the next head of a popped list from its link, and look
-  // at the flow again if another head may leave. A flow has at most one
-  // follow-up queued.
+  // Pop at most one head in each lane. Both lanes may push in one cycle, so
+  // each keeps room for the other.
+  assign s1_room = 32'(pop_level) + 32'(s2_r.pop.pop) + 32'(p2_r.pop.pop) + 32'(p1_r.valid) <
+      POP_DEPTH;
+  assign p1_room = 32'(pop_level) + 32'(s2_r.pop.pop) + 32'(p2_r.pop.pop) + 32'(s1_valid_r) <
+      POP_DEPTH;
+
+  txd_match_head_sel u_rec_sel (
+      .i_valid      (s1_valid_r),
+      .i_room       (s1_room),
+      .i_flow       (flow_app),
+      .i_link_we    (o_link_we),
+      .i_link_waddr (o_link_waddr),
+      .i_append_head(append_head),
+      .i_append_idx (s1_r.idx),
+      .o_head_ok    (s1_head_ok),
+      .o_flow       (s2_nxt.flow),
+      .o_pop        (s2_nxt.pop),
+      .o_link_re    (o_link_re[0]),
+      .o_link_raddr (o_link_raddr[0])
+  );
+
+  assign s2_nxt.valid   = s1_valid_r;
+  assign s2_nxt.ctx_idx = s1_r.ctx_idx;
+
+  txd_match_head_sel u_pop_sel (
+      .i_valid      (p1_r.valid),
+      .i_room       (p1_room),
+      .i_flow       (p1_r.flow),
+      .i_link_we    (1'b0),
+      .i_link_waddr ('0),
+      .i_append_head('0),
+      .i_append_idx ('0),
+      .o_head_ok    (p1_head_ok),
+      .o_flow       (p2_nxt.flow),
+      .o_pop        (p2_nxt.pop),
+      .o_link_re    (o_link_re[1]),
+      .o_link_raddr (o_link_raddr[1])
+  );
+
+  assign p2_nxt.valid   = p1_r.valid;
+  assign p2_nxt.ctx_idx = p1_r.ctx_idx;
+
+  // Stage 2: take the next head of a popped list from its link
   always_comb begin
-    flow_t f;
-    f = s2_r.flow;
-    if (s2_r.refill) begin
-      f.head[s2_r.pop_gidx] = i_link_rdata.head;
-      f.head_idx[s2_r.pop_gidx] = i_link_rdata.next;
+    s2_flow = s2_r.flow;
+    if (s2_r.pop.refill) begin
+      s2_flow.head[s2_r.pop.gidx] = i_link_rdata[0].head;
+      s2_flow.head_idx[s2_r.pop.gidx] = i_link_rdata[0].next;
     end
-    follow_push = s2_r.valid && !f.retry_queued &&
-        (s2_r.pop_held || (s2_r.pop && heads_ready(f) != '0));
-    if (follow_push) f.retry_queued = 1'b1;
-    flow_new = f;
+    p2_flow = p2_r.flow;
+    if (p2_r.pop.refill) begin
+      p2_flow.head[p2_r.pop.gidx] = i_link_rdata[1].head;
+      p2_flow.head_idx[p2_r.pop.gidx] = i_link_rdata[1].next;
+    end
+  end
+
+  // Look at a flow again when another head may leave. A record lane
+  // operation on the same flow in stage 1 or being chosen does so itself.
+  // Otherwise the flow goes on in the pop lane, which takes one flow a cycle
+  // and prefers the one already there, or into the follow-up queue, where a
+  // flow waits at most once.
+  assign rec_want = s2_r.valid && (s2_r.pop.held || (s2_r.pop.pop && heads_ready(s2_flow) != '0));
+  assign pop_want = p2_r.valid && (p2_r.pop.held || (p2_r.pop.pop && heads_ready(p2_flow) != '0));
+  assign rec_absorb = (s1_valid_r && s1_r.ctx_idx == s2_r.ctx_idx) ||
+      (op_valid && op.ctx_idx == s2_r.ctx_idx);
+  assign pop_absorb = (s1_valid_r && s1_r.ctx_idx == p2_r.ctx_idx) ||
+      (op_valid && op.ctx_idx == p2_r.ctx_idx);
+  assign pop_chain = pop_want && !pop_absorb;
+  assign rec_chain = rec_want && !rec_absorb && !pop_chain;
+  assign follow_push = rec_want && !rec_absorb && pop_chain && !s2_flow.retry_queued;
+
+  always_comb begin
+    flow_new = s2_flow;
+    if (follow_push) flow_new.retry_queued = 1'b1;
+    p_flow_new = p2_flow;
+  end
+
+  always_comb begin
+    p1_nxt.valid = pop_chain || rec_chain;
+    p1_nxt.ctx_idx = pop_chain ? p2_r.ctx_idx : s2_r.ctx_idx;
+    p1_nxt.flow = pop_chain ? p_flow_new : flow_new;
   end
 
   assign o_enter = s1_valid_r && s1_r.kind == OP_ENTER;
-  assign o_item = s1_r.item;
+  assign o_item  = s1_r.item;
 
-  // Queue the item that left for its pool read
-  assign pop_push = s2_r.valid && s2_r.pop;
-  assign pop_in.idx = s2_r.pop_idx;
-  assign pop_in.walk = s2_r.pop_accept;
-  assign pop_in.token = s2_r.token;
-  assign pop_in.token_err = s2_r.token_err;
+  // Queue the items that left for their pool reads
+  always_comb begin
+    pop_push[0] = s2_r.valid && s2_r.pop.pop;
+    pop_in[0].idx = s2_r.pop.idx;
+    pop_in[0].walk = s2_r.pop.accept;
+    pop_in[0].token = s2_r.pop.token;
+    pop_in[0].token_err = s2_r.pop.token_err;
+    pop_push[1] = p2_r.valid && p2_r.pop.pop;
+    pop_in[1].idx = p2_r.pop.idx;
+    pop_in[1].walk = p2_r.pop.accept;
+    pop_in[1].token = p2_r.pop.token;
+    pop_in[1].token_err = p2_r.pop.token_err;
+  end
 
-  txd_fifo #(
-      .WIDTH($bits(pop_t)),
+  txd_match_pop_q #(
       .DEPTH(POP_DEPTH)
   ) u_pop_q (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_in_valid (pop_push),
-      .o_in_ready (pop_ready),
-      .i_in_data  (pop_in),
-      .o_out_valid(o_pop_valid),
-      .i_out_ready(i_pop_take),
-      .o_out_data (o_pop_head),
+      .i_push     (pop_push),
+      .i_push_data(pop_in),
+      .o_valid    (o_pop_valid),
+      .i_take     (i_pop_take),
+      .o_data     (o_pop_head),
       .o_level    (pop_level)
   );
 
@@ -326,40 +374,52 @@ module txd_match_bank
       .o_waited  (follow_waited)
   );
 
-  // Stage registers
+  // Stage registers and per-row flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s2_r.valid <= 1'b0;
       s3_valid_r <= 1'b0;
+      p1_r.valid <= 1'b0;
+      p2_r.valid <= 1'b0;
+      p3_valid_r <= 1'b0;
       ctx_init_r <= '0;
       fresh_r <= '0;
+      heads_new_r <= '0;
     end else begin
       s1_valid_r <= op_valid;
       s2_r.valid <= s2_nxt.valid;
       s3_valid_r <= s2_r.valid;
+      p1_r.valid <= p1_nxt.valid;
+      p2_r.valid <= p2_nxt.valid;
+      p3_valid_r <= p2_r.valid;
       if (s1_valid_r && (s1_r.kind == OP_START || s1_fresh)) begin
         ctx_init_r[ctx_row(s1_r.ctx_idx)] <= 1'b1;
         fresh_r[ctx_row(s1_r.ctx_idx)] <= 1'b0;
       end
       if (i_fresh) fresh_r[i_fresh_row] <= 1'b1;
+      if (s2_r.valid) heads_new_r[ctx_row(s2_r.ctx_idx)] <= 1'b0;
+      if (p2_r.valid) heads_new_r[ctx_row(p2_r.ctx_idx)] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (op_valid) s1_r <= op;
+    if (op_valid) begin
+      s1_r <= op;
+      s1_heads_new_r <= heads_new_r[ctx_row(op.ctx_idx)];
+    end
     s2_r.ctx_idx <= s2_nxt.ctx_idx;
     s2_r.flow <= s2_nxt.flow;
     s2_r.pop <= s2_nxt.pop;
-    s2_r.pop_gidx <= s2_nxt.pop_gidx;
-    s2_r.pop_idx <= s2_nxt.pop_idx;
-    s2_r.pop_accept <= s2_nxt.pop_accept;
-    s2_r.refill <= s2_nxt.refill;
-    s2_r.pop_held <= s2_nxt.pop_held;
-    s2_r.token <= s2_nxt.token;
-    s2_r.token_err <= s2_nxt.token_err;
     s3_ctx_r <= s2_r.ctx_idx;
     s3_flow_r <= flow_new;
+    p1_r.ctx_idx <= p1_nxt.ctx_idx;
+    p1_r.flow <= p1_nxt.flow;
+    p2_r.ctx_idx <= p2_nxt.ctx_idx;
+    p2_r.flow <= p2_nxt.flow;
+    p2_r.pop <= p2_nxt.pop;
+    p3_ctx_r <= p2_r.ctx_idx;
+    p3_flow_r <= p_flow_new;
   end
 
 `ifndef SYNTHESIS
@@ -377,11 +437,21 @@ module txd_match_bank
       s1_r.ctx_idx
   ) == bank_t'(BANK))
   else $error("txd_match_bank: operation in the wrong bank");
+  a_lanes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(s1_valid_r && p1_r.valid && s1_r.ctx_idx == p1_r.ctx_idx) &&
+      !(s2_r.valid && p2_r.valid && s2_r.ctx_idx == p2_r.ctx_idx))
+  else $error("txd_match_bank: one flow in both lanes");
   a_pop_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_push |-> pop_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(pop_level) + 32'(pop_push[0]) + 32'(pop_push[1]) <= POP_DEPTH)
   else $error("txd_match_bank: pop queue overflow");
   a_one_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> $onehot0(head_ok))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!s1_valid_r || $onehot0(
+      s1_head_ok
+  )) && (!p1_r.valid || $onehot0(
+      p1_head_ok
+  )))
   else $error("txd_match_bank: two heads of one flow may leave");
   a_enter_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -48,9 +48,9 @@ module txd_match_merge
   logic pool_link_we;
   pool_idx_t pool_link_waddr;
   link_t pool_link_wdata;
-  logic [FLOW_BANKS-1:0] link_re;
-  pool_idx_t link_raddr[FLOW_BANKS];
-  link_t link_rdata[FLOW_BANKS];
+  logic [LINK_PORTS-1:0] link_re;
+  pool_idx_t link_raddr[LINK_PORTS];
+  link_t link_rdata[LINK_PORTS];
   logic [POOL_W:0] pool_used;
 
   // Per-bank results
@@ -136,6 +136,17 @@ module txd_match_merge
 
   // Flow banks
   for (genvar b = 0; b < FLOW_BANKS; b++) begin : g_bank
+    logic [1:0] bank_link_re;
+    pool_idx_t bank_link_raddr[2];
+    link_t bank_link_rdata[2];
+
+    // Lane l of bank b reads link port 2b + l
+    for (genvar l = 0; l < 2; l++) begin : g_lane
+      assign link_re[2*b+l] = bank_link_re[l];
+      assign link_raddr[2*b+l] = bank_link_raddr[l];
+      assign bank_link_rdata[l] = link_rdata[2*b+l];
+    end
+
     txd_match_bank #(
         .BANK       (b),
         .POP_DEPTH  (POP_DEPTH),
@@ -151,9 +162,9 @@ module txd_match_merge
         .o_link_we     (link_we[b]),
         .o_link_waddr  (link_waddr[b]),
         .o_link_wdata  (link_wdata[b]),
-        .o_link_re     (link_re[b]),
-        .o_link_raddr  (link_raddr[b]),
-        .i_link_rdata  (link_rdata[b]),
+        .o_link_re     (bank_link_re),
+        .o_link_raddr  (bank_link_raddr),
+        .i_link_rdata  (bank_link_rdata),
         .o_pop_valid   (pop_valid[b]),
         .i_pop_take    (pop_take[b]),
         .o_pop_head    (pop_head[b]),

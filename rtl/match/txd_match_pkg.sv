@@ -17,6 +17,9 @@ package txd_match_pkg;
   localparam int BANK_ROWS = CTX_ENTRIES / FLOW_BANKS;
   localparam int BANK_ROW_W = $clog2(BANK_ROWS);
 
+  // Link reads: each bank refills list heads in two lanes
+  localparam int LINK_PORTS = 2 * FLOW_BANKS;
+
   // Merge keys use a 17-bit offset so that a marker sorts after every byte
   localparam int KEY_OFF_W = OFFSET_W + 1;
   localparam logic [KEY_OFF_W-1:0] KEY_END = KEY_OFF_W'(1) << OFFSET_W;
@@ -81,6 +84,28 @@ package txd_match_pkg;
     pool_idx_t [MAX_FLOW_GROUPS-1:0] tail_idx;
   } flow_t;
 
+  // List heads of one flow, the part that a pop changes
+  typedef struct packed {
+    logic                            retry_queued;
+    gmask_t                          seen;
+    logic                            err;
+    gmask_t                          nonempty;
+    head_t [MAX_FLOW_GROUPS-1:0]     head;
+    pool_idx_t [MAX_FLOW_GROUPS-1:0] head_idx;
+  } flow_heads_t;
+
+  // Head that leaves, as chosen by head selection
+  typedef struct packed {
+    logic      pop;
+    gidx_t     gidx;
+    pool_idx_t idx;
+    logic      accept;
+    logic      refill;
+    logic      held;
+    logic      token;
+    logic      token_err;
+  } pop_sel_t;
+
   // Operations on the flow state
   typedef enum logic [1:0] {
     OP_START = 2'd0,
@@ -138,6 +163,31 @@ package txd_match_pkg;
   // Context of a bank row, the inverse of the two above
   function automatic ctx_idx_t bank_ctx(input bank_t bank, input bank_row_t row);
     return {row, fold_bank(row, bank)};
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic flow_heads_t flow_heads(input flow_t f);
+    flow_heads_t h;
+    h.retry_queued = f.retry_queued;
+    h.seen = f.seen;
+    h.err = f.err;
+    h.nonempty = f.nonempty;
+    h.head = f.head;
+    h.head_idx = f.head_idx;
+    return h;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic flow_t with_heads(input flow_t f, input flow_heads_t h);
+    flow_t r;
+    r = f;
+    r.retry_queued = h.retry_queued;
+    r.seen = h.seen;
+    r.err = h.err;
+    r.nonempty = h.nonempty;
+    r.head = h.head;
+    r.head_idx = h.head_idx;
+    return r;
   endfunction
 
   // Saturating event count

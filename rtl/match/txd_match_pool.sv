@@ -20,9 +20,9 @@ module txd_match_pool
     input  logic                       i_link_we,
     input  pool_idx_t                  i_link_waddr,
     input  link_t                      i_link_wdata,
-    input  logic      [FLOW_BANKS-1:0] i_link_re,
-    input  pool_idx_t                  i_link_raddr [FLOW_BANKS],
-    output link_t                      o_link_rdata [FLOW_BANKS],
+    input  logic      [LINK_PORTS-1:0] i_link_re,
+    input  pool_idx_t                  i_link_raddr [LINK_PORTS],
+    output link_t                      o_link_rdata [LINK_PORTS],
     output logic      [      POOL_W:0] o_used
 );
 
@@ -119,9 +119,9 @@ module txd_match_pool
       .o_rdata(o_item_rdata)
   );
 
-  // Keep one copy of the links per flow bank, so every bank can refill a
-  // list head in the same cycle
-  for (genvar b = 0; b < FLOW_BANKS; b++) begin : g_link
+  // Keep one copy of the links per read port, so every lane of every bank
+  // can refill a list head in the same cycle
+  for (genvar b = 0; b < LINK_PORTS; b++) begin : g_link
     txd_ram_1r1w #(
         .WIDTH($bits(link_t)),
         .DEPTH(POOL_ENTRIES)

@@ -13,6 +13,8 @@ rtl/match/txd_match_pool.sv
 rtl/match/txd_match_walk.sv
 rtl/match/txd_match_intake.sv
 rtl/match/txd_match_follow.sv
+rtl/match/txd_match_head_sel.sv
+rtl/match/txd_match_pop_q.sv
 rtl/match/txd_match_bank.sv
 rtl/match/txd_match_merge.sv
 rtl/match/txd_match.sv
