@@ -5,7 +5,7 @@ module txd_match
   import txd_match_pkg::*;
 #(
     parameter int OUT_DEPTH  = 8,
-    parameter int DONE_DEPTH = 4
+    parameter int DONE_DEPTH = 8
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,

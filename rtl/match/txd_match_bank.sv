@@ -109,9 +109,15 @@ module txd_match_bank
   logic rec_want;
   logic rec_absorb;
   logic rec_chain;
+  logic rec_hold;
   logic pop_want;
   logic pop_absorb;
   logic pop_chain;
+  chain_t hold_r;
+  chain_t hold_nxt;
+  logic hold_absorb;
+  logic hold_live;
+  logic hold_go;
 
   // Issue a queued follow-up only with room for the pops of every operation
   // in flight. It goes ahead of new records once it has waited FOLLOW_WAIT
@@ -306,18 +312,25 @@ module txd_match_bank
 
   // Look at a flow again when another head may leave. A record lane
   // operation on the same flow in stage 1 or being chosen does so itself.
-  // Otherwise the flow goes on in the pop lane, which takes one flow a cycle
-  // and prefers the one already there, or into the follow-up queue, where a
-  // flow waits at most once.
+  // Otherwise the flow goes on in the pop lane, which takes one flow a
+  // cycle: first the one already there, then the one waiting in the hold
+  // register, then a new one. A new flow that finds the pop lane taken
+  // waits in the hold register, or in the follow-up queue when that is
+  // full. A flow waits in the queue at most once.
   assign rec_want = s2_r.valid && (s2_r.pop.held || (s2_r.pop.pop && heads_ready(s2_flow) != '0));
   assign pop_want = p2_r.valid && (p2_r.pop.held || (p2_r.pop.pop && heads_ready(p2_flow) != '0));
   assign rec_absorb = (s1_valid_r && s1_r.ctx_idx == s2_r.ctx_idx) ||
       (op_valid && op.ctx_idx == s2_r.ctx_idx);
   assign pop_absorb = (s1_valid_r && s1_r.ctx_idx == p2_r.ctx_idx) ||
       (op_valid && op.ctx_idx == p2_r.ctx_idx);
+  assign hold_absorb = (s1_valid_r && s1_r.ctx_idx == hold_r.ctx_idx) ||
+      (op_valid && op.ctx_idx == hold_r.ctx_idx);
   assign pop_chain = pop_want && !pop_absorb;
-  assign rec_chain = rec_want && !rec_absorb && !pop_chain;
-  assign follow_push = rec_want && !rec_absorb && pop_chain && !s2_flow.retry_queued;
+  assign hold_live = hold_r.valid && !hold_absorb;
+  assign hold_go = hold_live && !pop_chain;
+  assign rec_chain = rec_want && !rec_absorb && !pop_chain && !hold_live;
+  assign rec_hold = rec_want && !rec_absorb && !rec_chain && (!hold_live || hold_go);
+  assign follow_push = rec_want && !rec_absorb && !rec_chain && !rec_hold && !s2_flow.retry_queued;
 
   always_comb begin
     flow_new = s2_flow;
@@ -325,10 +338,30 @@ module txd_match_bank
     p_flow_new = p2_flow;
   end
 
+  // The held copy stays equal to the RAM, because any record lane
+  // operation on its flow takes the flow out of the hold register
   always_comb begin
-    p1_nxt.valid = pop_chain || rec_chain;
-    p1_nxt.ctx_idx = pop_chain ? p2_r.ctx_idx : s2_r.ctx_idx;
-    p1_nxt.flow = pop_chain ? p_flow_new : flow_new;
+    p1_nxt = '0;
+    if (pop_chain) begin
+      p1_nxt.valid = 1'b1;
+      p1_nxt.ctx_idx = p2_r.ctx_idx;
+      p1_nxt.flow = p_flow_new;
+    end else if (hold_go) begin
+      p1_nxt = hold_r;
+    end else if (rec_chain) begin
+      p1_nxt.valid = 1'b1;
+      p1_nxt.ctx_idx = s2_r.ctx_idx;
+      p1_nxt.flow = flow_new;
+    end
+
+    hold_nxt = hold_r;
+    if (rec_hold) begin
+      hold_nxt.valid = 1'b1;
+      hold_nxt.ctx_idx = s2_r.ctx_idx;
+      hold_nxt.flow = flow_new;
+    end else if (hold_go || hold_absorb) begin
+      hold_nxt.valid = 1'b0;
+    end
   end
 
   assign o_enter = s1_valid_r && s1_r.kind == OP_ENTER;
@@ -383,16 +416,18 @@ module txd_match_bank
       p1_r.valid <= 1'b0;
       p2_r.valid <= 1'b0;
       p3_valid_r <= 1'b0;
+      hold_r.valid <= 1'b0;
       ctx_init_r <= '0;
       fresh_r <= '0;
       heads_new_r <= '0;
     end else begin
-      s1_valid_r <= op_valid;
-      s2_r.valid <= s2_nxt.valid;
-      s3_valid_r <= s2_r.valid;
-      p1_r.valid <= p1_nxt.valid;
-      p2_r.valid <= p2_nxt.valid;
-      p3_valid_r <= p2_r.valid;
+      s1_valid_r   <= op_valid;
+      s2_r.valid   <= s2_nxt.valid;
+      s3_valid_r   <= s2_r.valid;
+      p1_r.valid   <= p1_nxt.valid;
+      p2_r.valid   <= p2_nxt.valid;
+      p3_valid_r   <= p2_r.valid;
+      hold_r.valid <= hold_nxt.valid;
       if (s1_valid_r && (s1_r.kind == OP_START || s1_fresh)) begin
         ctx_init_r[ctx_row(s1_r.ctx_idx)] <= 1'b1;
         fresh_r[ctx_row(s1_r.ctx_idx)] <= 1'b0;
@@ -420,6 +455,8 @@ module txd_match_bank
     p2_r.pop <= p2_nxt.pop;
     p3_ctx_r <= p2_r.ctx_idx;
     p3_flow_r <= p_flow_new;
+    hold_r.ctx_idx <= hold_nxt.ctx_idx;
+    hold_r.flow <= hold_nxt.flow;
   end
 
 `ifndef SYNTHESIS
@@ -440,7 +477,9 @@ module txd_match_bank
   a_lanes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(s1_valid_r && p1_r.valid && s1_r.ctx_idx == p1_r.ctx_idx) &&
-      !(s2_r.valid && p2_r.valid && s2_r.ctx_idx == p2_r.ctx_idx))
+      !(s2_r.valid && p2_r.valid && s2_r.ctx_idx == p2_r.ctx_idx) &&
+      !(hold_r.valid && p1_r.valid && hold_r.ctx_idx == p1_r.ctx_idx) &&
+      !(hold_r.valid && p2_r.valid && hold_r.ctx_idx == p2_r.ctx_idx))
   else $error("txd_match_bank: one flow in both lanes");
   a_pop_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -119,6 +119,9 @@ module tb_match;
   int segments;
   int max_hits;
   int max_len;
+  int max_step;
+  int fixed_groups;
+  bit reset_mid;
   int empty_percent;
   int out_ready_percent;
   int present_percent;
@@ -152,6 +155,7 @@ module tb_match;
   bit [NUM_CLUSTERS-1:0] taken;
   longint accept_stalls;
   longint offered_cycles;
+  longint measure_start;
   real min_intake;
   real min_events;
   bit start_taken;
@@ -597,7 +601,7 @@ module tb_match;
         offset = 0;
         for (int k = 0; k < n && offset < len; k++) begin
           hit_t h;
-          offset = offset + $urandom_range(1, 4);
+          offset = offset + $urandom_range(1, max_step);
           if (offset > len) break;
           h.offset = offset_t'(offset);
           h.gidx   = g;
@@ -851,6 +855,7 @@ module tb_match;
       outstanding_shared[c] = 0;
     end
     records_in = 0;
+    offered_cycles = 0;
     releases = 0;
     events_out = 0;
     tokens_out = 0;
@@ -891,7 +896,7 @@ module tb_match;
     flow_id_t flow_id;
     flow_id = flow_id_t'(f * 77 + 5);
     seq = (f % 3 == 0) ? 16'hFFFD : seq_t'($urandom_range(0, 1000));
-    groups = 1 + (f % MAX_FLOW_GROUPS);
+    groups = (fixed_groups > 0) ? fixed_groups : 1 + (f % MAX_FLOW_GROUPS);
     slot = 1'(f % 2);
     flow_base = (f % 4 == 1) ? 32'hFFFF_FF80 : 32'($urandom_range(0, 100000));
     dones_left[ctx] = 0;
@@ -911,6 +916,7 @@ module tb_match;
   initial begin
     errors = 0;
     cycle = 0;
+    measure_start = 0;
     rst_n = 1'b0;
     accept_valid = '0;
     seg_start_valid = 1'b0;
@@ -930,6 +936,7 @@ module tb_match;
     if (!$value$plusargs("segments=%d", segments)) segments = 20;
     max_hits = 6;
     max_len = 60;
+    max_step = 4;
     empty_percent = 10;
     out_ready_percent = 70;
     present_percent = 70;
@@ -964,20 +971,34 @@ module tb_match;
         max_hits = 40;
         max_len  = 200;
       end
+      "back_to_back": begin
+        // A thread accepts at every byte and its records follow each other
+        max_hits = 200;
+        max_len = 200;
+        max_step = 1;
+        empty_percent = 0;
+        out_ready_percent = 100;
+        present_percent = 100;
+        record_gap = 0;
+        singles_only = 1;
+      end
       default: ;
     endcase
     if ($test$plusargs("lists")) singles_only = 0;
-    one_bank = $test$plusargs("one_bank");
+    one_bank  = $test$plusargs("one_bank");
+    reset_mid = mode == "reset" || $test$plusargs("reset_mid");
+    if (!$value$plusargs("groups=%d", fixed_groups)) fixed_groups = 0;
     if (!$value$plusargs("min_intake=%f", min_intake)) min_intake = 0.0;
     if (!$value$plusargs("min_events=%f", min_events)) min_events = 0.0;
-    $display("[0] match test, mode %s, %0d flows x %0d segments, %0d clusters", mode, flows,
-             segments, NUM_CLUSTERS);
+    $display("[0] match test, mode %s, %0d flows x %0d segments, %0d clusters%s%s", mode, flows,
+             segments, NUM_CLUSTERS, one_bank ? ", one flow bank" : "",
+             reset_mid ? ", reset in mid-traffic" : "");
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
-    if (mode == "reset") begin
+    if (reset_mid) begin
       // Reset in mid-traffic, then start again from the first cycle after it
       fork
         run_flows();
@@ -990,22 +1011,26 @@ module tb_match;
       clear_state();
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
+      measure_start = cycle;
     end
     if (mode == "directed") run_directed();
     else if (mode == "saturate") run_saturate();
     else run_flows();
-    $display("[%0d] %0.2f records taken per cycle with a record offered, %0.2f events per cycle",
-             cycle, real'(records_in) / real'(offered_cycles), real'(events_out) / real'(cycle));
+    $display("[%0d] %0.3f records taken per cycle with a record offered, %0.3f events per cycle",
+             cycle, real'(records_in) / real'(offered_cycles),
+             real'(events_out) / real'(cycle - measure_start));
     if (min_intake > 0.0 && real'(records_in) / real'(offered_cycles) < min_intake) begin
       fail($sformatf(
-           "intake %0.2f below %0.2f records per cycle",
+           "intake %0.3f below %0.3f records per cycle",
            real'(records_in) / real'(offered_cycles),
            min_intake
            ));
     end
-    if (min_events > 0.0 && real'(events_out) / real'(cycle) < min_events) begin
+    if (min_events > 0.0 && real'(events_out) / real'(cycle - measure_start) < min_events) begin
       fail($sformatf(
-           "output %0.2f below %0.2f events per cycle", real'(events_out) / real'(cycle), min_events
+           "output %0.3f below %0.3f events per cycle",
+           real'(events_out) / real'(cycle - measure_start),
+           min_events
            ));
     end
 
