@@ -199,7 +199,33 @@ The match unit keeps, for each flow with a segment in flight and each group inde
 
 The head of group *g*'s list leaves only when, for every other group *h* of the flow, *h*'s head has a later key (or the same key and *h* > *g*), or *h*'s list is empty and *h* has reported a position past it, or *h* has finished the segment. A head whose rule IDs are still being read blocks its flow. Positions are reported by accept records and by each thread's completion marker, which travels behind the thread's accept records on the same path. After the last event of a segment the match unit puts the segment's done token into the flow's ordered stream, and the egress releases the packet only on that token. Tokens of one flow leave in segment order, so release keeps per-flow arrival order even when a short segment finishes scanning before the previous segment's events have left. The egress takes a done token only once every event ahead of it has left on the event stream, and it can hold one token per segment descriptor, so a stalled packet output never stops the event stream.
 
-The flow state is split into two banks by an XOR fold of the context index, so that an accept record and another operation can run in the same cycle. Rule-ID reads of different flows overlap in up to 32 walkers, while the reads of one flow are chained so that its events leave in order.
+Rule-ID reads of different flows overlap in up to 32 walkers, while the reads of one flow are chained so that its events leave in order.
+
+The match unit takes one accept record per cycle, whichever flows the records belong to. The flow state is split into two banks by an XOR fold of the context index, and each bank reads, changes and writes the state of one flow per cycle in its record lane. A record is appended to its list and, in the same operation, at most one head of its flow leaves. Taking one head out needs the link of the next entry, which is read from the pool, so a flow whose next head may also leave is handed on to the bank's pop lane. The pop lane takes one flow a cycle and lets one head leave per operation, and it keeps a flow as long as another head may leave. A flow that finds the pop lane taken waits in a hold register, and when that is also taken it goes to the follow-up queue. A queued flow is read again by the record lane in a cycle without a record, or ahead of new records after it has waited 16 cycles.
+
+.. list-table:: Flow bank stages
+   :header-rows: 1
+
+   * - Stage
+     - Record lane
+     - Pop lane
+   * - Select
+     - Take a record, an empty segment's token or a queued flow, and read both state RAMs
+     - Take the flow that is already in the lane, then the held flow, then a new one
+   * - 1
+     - Merge the read state with the states in flight, append the record and choose the head that leaves
+     - Choose the head that leaves
+   * - 2
+     - Take the next head from its link, write the whole state, and hand the flow on if another head may leave
+     - Take the next head from its link, write the list heads, and keep the flow if another head may leave
+
+The record lane writes the whole flow state into its RAM, and the pop lane writes only the list heads into a second RAM. One flag per flow row tells which RAM holds the newer heads. A flow is never in both lanes at once. A record lane operation on a flow that is in the pop lane, or in the hold register, takes the flow from there and does the pop lane's work itself. Each lane reads its own copy of the pool's links, and both lanes can push a leaving head into the bank's pop queue in one cycle.
+
+A record of a flow can directly follow the previous record of the same flow, in the same group or another one. Stage 1 then takes the state from the stage 2 register of either lane, or from the state that was written in the cycle before, because the RAMs return the old word in both cases.
+
+A segment start record does not pass through a bank. It marks its flow's row, and the first record of the segment resets the flow's group positions before it is appended. Records of a flow wait while its start record is waiting. A start record whose group mask is empty is the exception, because it appends the segment's done token. It takes a record lane cycle, and it lets the records of its bank go first for up to four cycles.
+
+Reset clears the lanes, the hold registers, the queues and the per-row flags of both banks (state written, start marked, newer heads in the second RAM). The flow state RAMs are not swept, because the first operation on a row after reset finds its flag clear and starts from an empty state.
 
 Every resident thread is guaranteed room for one record: each thread entry owns one reserved pool entry, and each cluster holds credits for a shared part of the pool. A record that finds the thread's reserved entry in use and no shared credit takes its step back as a loser. The slowest group of every flow can therefore always report its next position, so the merge cannot deadlock. The match unit returns each pool entry to its owner when the record's last event leaves.
 
