@@ -71,7 +71,10 @@ module txd_match_bank
   op_t s1_r;
   // verilator lint_on UNUSEDSIGNAL
   logic s1_heads_new_r;
+  logic s1_fresh_r;
+  logic s1_init_r;
   logic s1_fresh;
+  logic s1_marks;
   flow_t flow_rdata;
   flow_heads_t heads_rdata;
   flow_t flow_cur;
@@ -92,6 +95,7 @@ module txd_match_bank
   // Pop lane
   chain_t p1_nxt;
   chain_t p1_r;
+  logic p1_live;
   logic p1_room;
   // Only the selection's outcome is used in the pop lane
   // verilator lint_off UNUSEDSIGNAL
@@ -166,7 +170,10 @@ module txd_match_bank
       .o_rdata(heads_rdata)
   );
 
-  assign s1_fresh = s1_r.kind == OP_ENTER && fresh_r[ctx_row(s1_r.ctx_idx)];
+  // The row flags are read with the RAMs, and the marks that stage 1 sets
+  // in the same cycle are forwarded to them
+  assign s1_fresh = s1_r.kind == OP_ENTER && s1_fresh_r;
+  assign s1_marks = s1_valid_r && (s1_r.kind == OP_START || s1_fresh);
 
   // Forward the states being written and the ones written a cycle ago,
   // which the RAMs missed. A flow is never in both lanes in one stage.
@@ -184,7 +191,7 @@ module txd_match_bank
     end else begin
       flow_cur = flow_rdata;
     end
-    if ((s1_r.kind == OP_START || s1_fresh) && !ctx_init_r[ctx_row(s1_r.ctx_idx)]) begin
+    if ((s1_r.kind == OP_START || s1_fresh) && !s1_init_r) begin
       flow_cur = '0;
     end
 
@@ -275,11 +282,16 @@ module txd_match_bank
       .o_link_raddr (o_link_raddr[0])
   );
 
-  assign s2_nxt.valid   = s1_valid_r;
+  assign s2_nxt.valid = s1_valid_r;
   assign s2_nxt.ctx_idx = s1_r.ctx_idx;
 
+  // A record lane operation on the same flow in stage 1 or 2 has taken the
+  // flow over, and this copy is old, so the pop lane drops it
+  assign p1_live = p1_r.valid && !(s1_valid_r && s1_r.ctx_idx == p1_r.ctx_idx) &&
+      !(s2_r.valid && s2_r.ctx_idx == p1_r.ctx_idx);
+
   txd_match_head_sel u_pop_sel (
-      .i_valid      (p1_r.valid),
+      .i_valid      (p1_live),
       .i_room       (p1_room),
       .i_flow       (p1_r.flow),
       .i_link_we    (1'b0),
@@ -293,7 +305,7 @@ module txd_match_bank
       .o_link_raddr (o_link_raddr[1])
   );
 
-  assign p2_nxt.valid   = p1_r.valid;
+  assign p2_nxt.valid   = p1_live;
   assign p2_nxt.ctx_idx = p1_r.ctx_idx;
 
   // Stage 2: take the next head of a popped list from its link
@@ -311,7 +323,7 @@ module txd_match_bank
   end
 
   // Look at a flow again when another head may leave. A record lane
-  // operation on the same flow in stage 1 or being chosen does so itself.
+  // operation on the same flow in stage 1 does so itself.
   // Otherwise the flow goes on in the pop lane, which takes one flow a
   // cycle: first the one already there, then the one waiting in the hold
   // register, then a new one. A new flow that finds the pop lane taken
@@ -319,12 +331,9 @@ module txd_match_bank
   // full. A flow waits in the queue at most once.
   assign rec_want = s2_r.valid && (s2_r.pop.held || (s2_r.pop.pop && heads_ready(s2_flow) != '0));
   assign pop_want = p2_r.valid && (p2_r.pop.held || (p2_r.pop.pop && heads_ready(p2_flow) != '0));
-  assign rec_absorb = (s1_valid_r && s1_r.ctx_idx == s2_r.ctx_idx) ||
-      (op_valid && op.ctx_idx == s2_r.ctx_idx);
-  assign pop_absorb = (s1_valid_r && s1_r.ctx_idx == p2_r.ctx_idx) ||
-      (op_valid && op.ctx_idx == p2_r.ctx_idx);
-  assign hold_absorb = (s1_valid_r && s1_r.ctx_idx == hold_r.ctx_idx) ||
-      (op_valid && op.ctx_idx == hold_r.ctx_idx);
+  assign rec_absorb = s1_valid_r && s1_r.ctx_idx == s2_r.ctx_idx;
+  assign pop_absorb = s1_valid_r && s1_r.ctx_idx == p2_r.ctx_idx;
+  assign hold_absorb = s1_valid_r && s1_r.ctx_idx == hold_r.ctx_idx;
   assign pop_chain = pop_want && !pop_absorb;
   assign hold_live = hold_r.valid && !hold_absorb;
   assign hold_go = hold_live && !pop_chain;
@@ -338,8 +347,9 @@ module txd_match_bank
     p_flow_new = p2_flow;
   end
 
-  // The held copy stays equal to the RAM, because any record lane
-  // operation on its flow takes the flow out of the hold register
+  // The held copy stays equal to the RAM, because a record lane operation
+  // on its flow takes the flow out of the hold register, or out of the pop
+  // lane if it moved on in the same cycle
   always_comb begin
     p1_nxt = '0;
     if (pop_chain) begin
@@ -428,7 +438,7 @@ module txd_match_bank
       p2_r.valid   <= p2_nxt.valid;
       p3_valid_r   <= p2_r.valid;
       hold_r.valid <= hold_nxt.valid;
-      if (s1_valid_r && (s1_r.kind == OP_START || s1_fresh)) begin
+      if (s1_marks) begin
         ctx_init_r[ctx_row(s1_r.ctx_idx)] <= 1'b1;
         fresh_r[ctx_row(s1_r.ctx_idx)] <= 1'b0;
       end
@@ -442,6 +452,20 @@ module txd_match_bank
     if (op_valid) begin
       s1_r <= op;
       s1_heads_new_r <= heads_new_r[ctx_row(op.ctx_idx)];
+      s1_fresh_r <= fresh_r[ctx_row(
+          op.ctx_idx
+      )] && !(s1_marks && ctx_row(
+          s1_r.ctx_idx
+      ) == ctx_row(
+          op.ctx_idx
+      ));
+      s1_init_r <= ctx_init_r[ctx_row(
+          op.ctx_idx
+      )] || (s1_marks && ctx_row(
+          s1_r.ctx_idx
+      ) == ctx_row(
+          op.ctx_idx
+      ));
     end
     s2_r.ctx_idx <= s2_nxt.ctx_idx;
     s2_r.flow <= s2_nxt.flow;
@@ -463,6 +487,12 @@ module txd_match_bank
   a_fresh_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fresh |-> !fresh_r[i_fresh_row])
   else $error("txd_match_bank: segment start before the previous start was applied");
+  a_fresh_unseen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fresh && op_valid && op.kind == OP_ENTER |-> ctx_row(
+      op.ctx_idx
+  ) != i_fresh_row)
+  else $error("txd_match_bank: record chosen in the cycle its segment start is marked");
   a_fresh_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fresh && s1_valid_r && s1_r.kind == OP_ENTER |-> ctx_row(
@@ -476,9 +506,9 @@ module txd_match_bank
   else $error("txd_match_bank: operation in the wrong bank");
   a_lanes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(s1_valid_r && p1_r.valid && s1_r.ctx_idx == p1_r.ctx_idx) &&
+      !(s1_valid_r && p1_live && s1_r.ctx_idx == p1_r.ctx_idx) &&
       !(s2_r.valid && p2_r.valid && s2_r.ctx_idx == p2_r.ctx_idx) &&
-      !(hold_r.valid && p1_r.valid && hold_r.ctx_idx == p1_r.ctx_idx) &&
+      !(hold_r.valid && p1_live && hold_r.ctx_idx == p1_r.ctx_idx) &&
       !(hold_r.valid && p2_r.valid && hold_r.ctx_idx == p2_r.ctx_idx))
   else $error("txd_match_bank: one flow in both lanes");
   a_pop_room :
@@ -488,7 +518,7 @@ module txd_match_bank
   a_one_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!s1_valid_r || $onehot0(
       s1_head_ok
-  )) && (!p1_r.valid || $onehot0(
+  )) && (!p1_live || $onehot0(
       p1_head_ok
   )))
   else $error("txd_match_bank: two heads of one flow may leave");
@@ -498,9 +528,7 @@ module txd_match_bank
   else $error("txd_match_bank: record for a segment that has not started");
   a_enter_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_valid_r && s1_r.kind == OP_ENTER |-> s1_fresh || ctx_init_r[ctx_row(
-      s1_r.ctx_idx
-  )])
+      s1_valid_r && s1_r.kind == OP_ENTER |-> s1_fresh || s1_init_r)
   else $error("txd_match_bank: record for a flow with no start record");
 `endif
 
