@@ -75,6 +75,8 @@ module txd_match_bank
   logic s1_init_r;
   logic s1_fresh;
   logic s1_marks;
+  bank_row_t op_row;
+  logic marks_op_row;
   flow_t flow_rdata;
   flow_heads_t heads_rdata;
   flow_t flow_cur;
@@ -174,6 +176,8 @@ module txd_match_bank
   // in the same cycle are forwarded to them
   assign s1_fresh = s1_r.kind == OP_ENTER && s1_fresh_r;
   assign s1_marks = s1_valid_r && (s1_r.kind == OP_START || s1_fresh);
+  assign op_row = ctx_row(op.ctx_idx);
+  assign marks_op_row = s1_marks && ctx_row(s1_r.ctx_idx) == op_row;
 
   // Forward the states being written and the ones written a cycle ago,
   // which the RAMs missed. A flow is never in both lanes in one stage.
@@ -451,21 +455,9 @@ module txd_match_bank
   always_ff @(posedge i_clk) begin
     if (op_valid) begin
       s1_r <= op;
-      s1_heads_new_r <= heads_new_r[ctx_row(op.ctx_idx)];
-      s1_fresh_r <= fresh_r[ctx_row(
-          op.ctx_idx
-      )] && !(s1_marks && ctx_row(
-          s1_r.ctx_idx
-      ) == ctx_row(
-          op.ctx_idx
-      ));
-      s1_init_r <= ctx_init_r[ctx_row(
-          op.ctx_idx
-      )] || (s1_marks && ctx_row(
-          s1_r.ctx_idx
-      ) == ctx_row(
-          op.ctx_idx
-      ));
+      s1_heads_new_r <= heads_new_r[op_row];
+      s1_fresh_r <= fresh_r[op_row] && !marks_op_row;
+      s1_init_r <= ctx_init_r[op_row] || marks_op_row;
     end
     s2_r.ctx_idx <= s2_nxt.ctx_idx;
     s2_r.flow <= s2_nxt.flow;
