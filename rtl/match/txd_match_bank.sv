@@ -476,25 +476,24 @@ module txd_match_bank
   end
 
 `ifndef SYNTHESIS
+  bank_row_t s1_row;
+  assign s1_row = ctx_row(s1_r.ctx_idx);
+
   a_fresh_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fresh |-> !fresh_r[i_fresh_row])
   else $error("txd_match_bank: segment start before the previous start was applied");
   a_fresh_unseen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fresh && op_valid && op.kind == OP_ENTER |-> ctx_row(
-      op.ctx_idx
-  ) != i_fresh_row)
+      i_fresh && op_valid && op.kind == OP_ENTER |-> op_row != i_fresh_row)
   else $error("txd_match_bank: record chosen in the cycle its segment start is marked");
   a_fresh_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fresh && s1_valid_r && s1_r.kind == OP_ENTER |-> ctx_row(
-      s1_r.ctx_idx
-  ) != i_fresh_row)
+      i_fresh && s1_valid_r && s1_r.kind == OP_ENTER |-> s1_row != i_fresh_row)
   else $error("txd_match_bank: segment start meets a record of its own flow");
   a_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> ctx_bank(
-      s1_r.ctx_idx
-  ) == bank_t'(BANK))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> bank_ctx(
+      bank_t'(BANK), s1_row
+  ) == s1_r.ctx_idx)
   else $error("txd_match_bank: operation in the wrong bank");
   a_lanes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -507,13 +506,12 @@ module txd_match_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(pop_level) + 32'(pop_push[0]) + 32'(pop_push[1]) <= POP_DEPTH)
   else $error("txd_match_bank: pop queue overflow");
-  a_one_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!s1_valid_r || $onehot0(
-      s1_head_ok
-  )) && (!p1_live || $onehot0(
-      p1_head_ok
-  )))
-  else $error("txd_match_bank: two heads of one flow may leave");
+  a_one_head_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> $onehot0(s1_head_ok))
+  else $error("txd_match_bank: two heads of one flow may leave in the record lane");
+  a_one_head_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_live |-> $onehot0(p1_head_ok))
+  else $error("txd_match_bank: two heads of one flow may leave in the pop lane");
   a_enter_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r && s1_r.kind == OP_ENTER |-> s1_r.item.seq == flow_cur.seq)
