@@ -12,6 +12,7 @@ module txd_ingress
     input  logic        [    KEEP_W-1:0] i_s_axis_tkeep,
     input  logic                         i_s_axis_tlast,
     input  logic        [IN_TUSER_W-1:0] i_s_axis_tuser,
+    input  logic                         i_s_axis_noscan,
     // Payload buffer rows and links
     output logic                         o_pb_wr_valid,
     input  logic                         i_pb_wr_ready,
@@ -44,10 +45,13 @@ module txd_ingress
     output logic                         o_init_done,
     output logic                         o_err_malformed,
     output logic                         o_err_oversize,
-    output logic                         o_err_zero_len
+    output logic                         o_err_zero_len,
+    // Descriptor of each new segment, in arrival order
+    output logic                         o_seg_new_valid,
+    output seg_id_t                      o_seg_new_id
 );
 
-  localparam int BEAT_W = STREAM_W + KEEP_W + 1 + IN_TUSER_W;
+  localparam int BEAT_W = STREAM_W + KEEP_W + 2 + IN_TUSER_W;
   localparam int DESC_FIFO_DEPTH = 4;
   localparam int DESC_LEVEL_W = $clog2(DESC_FIFO_DEPTH + 1);
 
@@ -55,6 +59,7 @@ module txd_ingress
     logic [STREAM_W-1:0] data;
     logic [KEEP_W-1:0]   keep;
     logic                last;
+    logic                noscan;
     in_tuser_t           user;
   } beat_t;
 
@@ -117,6 +122,7 @@ module txd_ingress
     beat_in.data = i_s_axis_tdata;
     beat_in.keep = i_s_axis_tkeep;
     beat_in.last = i_s_axis_tlast;
+    beat_in.noscan = i_s_axis_noscan;
     beat_in.user = in_tuser_t'(i_s_axis_tuser);
   end
 
@@ -175,6 +181,7 @@ module txd_ingress
       .i_beat_data       (beat.data),
       .i_beat_keep       (beat.keep),
       .i_beat_last       (beat.last),
+      .i_beat_noscan     (beat.noscan),
       .i_beat_user       (beat.user),
       .i_page_valid      (page_valid),
       .o_page_pop        (page_pop),
@@ -214,6 +221,10 @@ module txd_ingress
       .o_start_push   (start_push),
       .o_init_done    (pft_done)
   );
+
+  // Report each new segment
+  assign o_seg_new_valid = desc_we;
+  assign o_seg_new_id = desc_wdata.seg_id;
 
   // Descriptor reads for starts and for the egress
   assign start_credit = (32'(start_level) + 32'(start_pending)) < DESC_FIFO_DEPTH;

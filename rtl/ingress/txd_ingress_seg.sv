@@ -11,6 +11,7 @@ module txd_ingress_seg
     input  logic        [STREAM_W-1:0] i_beat_data,
     input  logic        [  KEEP_W-1:0] i_beat_keep,
     input  logic                       i_beat_last,
+    input  logic                       i_beat_noscan,
     input  in_tuser_t                  i_beat_user,
     // Page and descriptor free lists
     input  logic                       i_page_valid,
@@ -141,6 +142,8 @@ module txd_ingress_seg
   // The arrival is a push with the last beat, because the row write can be
   // held for a cycle after the table has room.
   assign o_arrival_valid = fire && i_beat_last;
+  // A no-scan segment takes the malformed path, which skips the scan and
+  // still applies its flow flags; the malformed count follows TKEEP only.
   always_comb begin
     o_desc = '0;
     o_desc.seg_id = i_seg_id;
@@ -151,14 +154,14 @@ module txd_ingress_seg
     o_desc.len = seg_len;
     o_desc.first_page = first_page;
     o_desc.second_page = second_page;
-    o_desc.malformed = malformed;
+    o_desc.malformed = malformed || (i_beat_last && i_beat_noscan);
     o_desc.truncated = truncated;
   end
 
   // Error pulses
   assign o_err_malformed = o_desc_we && malformed;
   assign o_err_oversize  = o_desc_we && truncated;
-  assign o_err_zero_len  = o_desc_we && (bytes_total == '0);
+  assign o_err_zero_len  = o_desc_we && (bytes_total == '0) && !i_beat_noscan;
 
   // Packet state
   always_ff @(posedge i_clk) begin
