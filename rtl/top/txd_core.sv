@@ -14,6 +14,10 @@ module txd_core
     input  logic [    KEEP_W-1:0] i_s_axis_tkeep,
     input  logic                  i_s_axis_tlast,
     input  logic [IN_TUSER_W-1:0] i_s_axis_tuser,
+    input  logic                  i_s_axis_noscan,
+    output logic                  o_seg_new_valid,
+    output seg_id_t               o_seg_new_id,
+    output logic                  o_input_open,
 
     // Events and done tokens out
     output logic       o_out_valid,
@@ -234,6 +238,7 @@ module txd_core
       .i_s_axis_tkeep      (i_s_axis_tkeep),
       .i_s_axis_tlast      (i_s_axis_tlast),
       .i_s_axis_tuser      (i_s_axis_tuser),
+      .i_s_axis_noscan     (i_s_axis_noscan),
       .o_pb_wr_valid       (pb_wr_valid),
       .i_pb_wr_ready       (pb_wr_ready),
       .o_pb_wr             (pb_wr),
@@ -261,8 +266,12 @@ module txd_core
       .o_init_done         (ingress_init_done),
       .o_err_malformed     (err_malformed),
       .o_err_oversize      (err_oversize),
-      .o_err_zero_len      (err_zero_len)
+      .o_err_zero_len      (err_zero_len),
+      .o_seg_new_valid     (o_seg_new_valid),
+      .o_seg_new_id        (o_seg_new_id)
   );
+
+  assign o_input_open = input_open;
 
   // Payload buffer
   txd_payload_buf u_payload_buf (
