@@ -114,6 +114,13 @@ module txd_inline_top
   logic        [    AXIL_ADDR_W-1:0] ext_rd_addr;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Segment reports serve the lookaside variant only
+  // verilator lint_off UNUSEDSIGNAL
+  logic                              seg_new_valid;
+  seg_id_t                           seg_new_id;
+  logic                              input_open;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Shared core
   txd_core u_core (
       .i_clk               (i_clk),
@@ -124,6 +131,10 @@ module txd_inline_top
       .i_s_axis_tkeep      (i_s_axis_tkeep),
       .i_s_axis_tlast      (i_s_axis_tlast),
       .i_s_axis_tuser      (i_s_axis_tuser),
+      .i_s_axis_noscan     (1'b0),
+      .o_seg_new_valid     (seg_new_valid),
+      .o_seg_new_id        (seg_new_id),
+      .o_input_open        (input_open),
       .o_out_valid         (out_valid),
       .i_out_ready         (out_ready),
       .o_out               (out),
