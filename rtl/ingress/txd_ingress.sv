@@ -119,11 +119,11 @@ module txd_ingress
 
   // Input skid register keeps TREADY a flop
   always_comb begin
-    beat_in.data = i_s_axis_tdata;
-    beat_in.keep = i_s_axis_tkeep;
-    beat_in.last = i_s_axis_tlast;
+    beat_in.data   = i_s_axis_tdata;
+    beat_in.keep   = i_s_axis_tkeep;
+    beat_in.last   = i_s_axis_tlast;
     beat_in.noscan = i_s_axis_noscan;
-    beat_in.user = in_tuser_t'(i_s_axis_tuser);
+    beat_in.user   = in_tuser_t'(i_s_axis_tuser);
   end
 
   txd_pipe_reg #(
