@@ -16,7 +16,7 @@ module txd_core
     input  logic [IN_TUSER_W-1:0] i_s_axis_tuser,
     input  logic                  i_s_axis_noscan,
     output logic                  o_seg_new_valid,
-    output seg_id_t               o_seg_new_id,
+    output logic [  SEG_ID_W-1:0] o_seg_new_id,
     output logic                  o_input_open,
 
     // Events and done tokens out
