@@ -3,7 +3,7 @@
 include tools/tools.mk
 
 # Shipped builds and their file lists
-TOPS ?= txd_inline_top
+TOPS ?= txd_inline_top txd_lookaside_top
 FLIST_txd_inline_top ?= rtl/txd_inline.f
 FLIST_txd_lookaside_top ?= rtl/txd_lookaside.f
 
