@@ -140,7 +140,9 @@
 #define TXD_INT_MALFORMED       (1u << 7)
 #define TXD_INT_INVALID_CTX     (1u << 8)
 #define TXD_INT_REG_ERR         (1u << 9)
-#define TXD_INT_ALL_MASK        0x000003FFu
+#define TXD_INT_RING            (1u << 10)
+#define TXD_INT_RING_ERR        (1u << 11)
+#define TXD_INT_ALL_MASK        0x00000FFFu
 
 /* WARP_CTRL fields */
 #define TXD_WARP_THRESHOLD_SHIFT    0u
@@ -199,5 +201,91 @@
 #define TXD_CTX_FLOWS_RESET         20u
 #define TXD_INT_ENABLE_RESET        0x00000000u
 #define TXD_CTX_BASE_RESET          0x00000000u
+
+/* Lookaside rings, in the variant window */
+#define TXD_REG_SQ_BASE_LO      0x0200u
+#define TXD_REG_SQ_BASE_HI      0x0204u
+#define TXD_REG_SQ_SIZE         0x0208u
+#define TXD_REG_SQ_TAIL         0x020Cu
+#define TXD_REG_SQ_HEAD         0x0210u
+#define TXD_REG_RING_STATUS     0x0214u
+#define TXD_REG_CQ_BASE_LO      0x0220u
+#define TXD_REG_CQ_BASE_HI      0x0224u
+#define TXD_REG_CQ_SIZE         0x0228u
+#define TXD_REG_CQ_HEAD         0x022Cu
+#define TXD_REG_CQ_TAIL         0x0230u
+#define TXD_REG_CQ_IRQ          0x0234u
+#define TXD_REG_RING_CNT_BASE   0x0240u
+#define TXD_REG_RING_CNT(index) (TXD_REG_RING_CNT_BASE + 4u * (unsigned)(index))
+#define TXD_RING_CNT_DESC       0u
+#define TXD_RING_CNT_DESC_ERR   1u
+#define TXD_RING_CNT_PAYLOAD_ERR 2u
+#define TXD_RING_CNT_RECORD_ERR 3u
+#define TXD_RING_CNT_LEN_ERR    4u
+#define TXD_RING_CNT_RECORDS    5u
+#define TXD_NUM_RING_COUNTERS   6u
+
+/* Ring register fields */
+#define TXD_RING_BASE_LO_MASK       0xFFFFFFC0u
+#define TXD_RING_BASE_HI_MASK       0x000000FFu
+#define TXD_RING_SIZE_MASK          0x0000001Fu
+#define TXD_RING_SIZE_MIN           4u
+#define TXD_RING_SIZE_MAX           16u
+#define TXD_RING_SIZE_RESET         4u
+#define TXD_RING_IDX_MASK           0x0000FFFFu
+#define TXD_CQ_TAIL_PHASE_SHIFT     16u
+#define TXD_CQ_TAIL_PHASE_MASK      0x00010000u
+#define TXD_RING_ST_IDLE_MASK       0x00000001u
+#define TXD_RING_ST_SQ_STOPPED_MASK 0x00000002u
+#define TXD_RING_ST_CQ_FULL_MASK    0x00000004u
+#define TXD_CQ_IRQ_COUNT_SHIFT      0u
+#define TXD_CQ_IRQ_COUNT_MASK       0x0000FFFFu
+#define TXD_CQ_IRQ_WAIT_SHIFT       16u
+#define TXD_CQ_IRQ_WAIT_MASK        0xFFFF0000u
+#define TXD_CQ_IRQ_RESET            0x00000001u
+
+/* Submission descriptor, 32 bytes, little-endian */
+#define TXD_DESC_BYTES              32u
+#define TXD_DESC_ADDR_MASK          0x000000FFFFFFFFFFull
+#define TXD_DESC_LEN_LO_SHIFT       40u
+#define TXD_DESC_LEN_HI_SHIFT       0u
+#define TXD_DESC_LEN_MAX            65535u
+#define TXD_DESC_FLOW_ID_SHIFT      8u
+#define TXD_DESC_SVC_SHIFT          28u
+#define TXD_DESC_FLOW_START         (1ull << 34)
+#define TXD_DESC_FLOW_END           (1ull << 35)
+
+struct txd_desc {
+  unsigned long long addr_len;   /* [39:0] payload address, [63:40] length [23:0] */
+  unsigned long long len_flow;   /* [7:0] length [31:24], [27:8] flow ID, [33:28] svc,
+                                    [34] flow_start, [35] flow_end */
+  unsigned long long cookie;
+  unsigned long long reserved;
+};
+
+/* Completion record, 32 bytes, little-endian */
+#define TXD_RECORD_BYTES            32u
+#define TXD_REC_PHASE_MASK          0x1u
+#define TXD_REC_SEGMENT_MASK        0x2u
+
+/* Segment record fields in the upper 128 bits */
+#define TXD_SEG_FLOW_ID_SHIFT       0u
+#define TXD_SEG_FLOW_ID_MASK        0x00000000000FFFFFull
+#define TXD_SEG_MATCH_COUNT_SHIFT   20u
+#define TXD_SEG_MATCH_COUNT_MASK    0x0000000FFFF00000ull
+#define TXD_SEG_ERR_MASK            (1ull << 36)
+#define TXD_SEG_RESCAN_MASK         (1ull << 37)
+#define TXD_SEG_LEN_ERR_MASK        (1ull << 38)
+#define TXD_SEG_DMA_ERR_MASK        (1ull << 39)
+#define TXD_SEG_EPOCH_SHIFT         40u
+#define TXD_SEG_EPOCH_MASK          0x00FFFF0000000000ull
+#define TXD_SEG_SLOT_MASK           (1ull << 56)
+
+struct txd_record {
+  unsigned long long flags;      /* [0] phase, [1] segment record */
+  unsigned long long cookie;
+  unsigned long long body_lo;    /* event record [63:0], or the segment fields */
+  unsigned long long body_hi;    /* event record [127:64] */
+};
 
 #endif
