@@ -9,15 +9,16 @@ module txd_dma_regs
     input logic i_rst_n,
 
     // Register window
+    // Address bits [1:0] are ignored, and reads have no side effect
+    // verilator lint_off UNUSEDSIGNAL
     input  logic                     i_wr_valid,
     input  logic [  AXIL_ADDR_W-1:0] i_wr_addr,
     input  logic [  AXIL_DATA_W-1:0] i_wr_data,
     input  logic [AXIL_DATA_W/8-1:0] i_wr_strb,
     output logic                     o_wr_ok,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                     i_rd_valid,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic [  AXIL_ADDR_W-1:0] i_rd_addr,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                     o_rd_mapped,
     output logic [  AXIL_DATA_W-1:0] o_rd_data,
     output logic [ NUM_EXT_INTS-1:0] o_int_set,
