@@ -149,11 +149,13 @@ module txd_dma_play
       .o_out_data (out_head)
   );
 
+  // The output register is not reset, so the sideband is held at zero
+  // between beats to keep unknown values out of the ingress byte count.
   assign o_s_axis_tdata  = out_head.data;
-  assign o_s_axis_tkeep  = out_head.keep;
-  assign o_s_axis_tlast  = out_head.last;
-  assign o_s_axis_tuser  = out_head.user;
-  assign o_s_axis_noscan = out_head.noscan;
+  assign o_s_axis_tkeep  = o_s_axis_tvalid ? out_head.keep : '0;
+  assign o_s_axis_tlast  = o_s_axis_tvalid && out_head.last;
+  assign o_s_axis_tuser  = o_s_axis_tvalid ? out_head.user : '0;
+  assign o_s_axis_noscan = o_s_axis_tvalid && out_head.noscan;
 
   // Tags wait for the segment ID the ingress gives them
   assign tag_in.cookie   = i_job.cookie;
