@@ -1,12 +1,8 @@
-+incdir+rtl/pkg
-rtl/pkg/txd_pkg.sv
-rtl/dma/txd_dma_pkg.sv
-rtl/lib/txd_fifo.sv
-rtl/lib/txd_pipe_reg.sv
-rtl/lib/txd_ram_1r1w.sv
-rtl/ingress/txd_ingress_queue.sv
-rtl/dma/txd_dma_fetch.sv
-rtl/dma/txd_dma_read.sv
-rtl/dma/txd_dma_play.sv
-rtl/dma/txd_dma.sv
++define+TXD_NUM_CLUSTERS=1
+-f rtl/txd_lookaside.f
++incdir+dv/top
+dv/top/txd_ref_pkg.sv
+dv/top/txd_tb_if.sv
+dv/top/txd_tb_pkg.sv
 dv/unit/dma/tb_dma.sv
+dv/unit/dma/tb_lookaside.sv
