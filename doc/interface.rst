@@ -815,7 +815,7 @@ Every error below raises INT_STATUS bit 11 (ring_err) once and increments its co
    * - Length above 65,535
      - The payload is not read. The segment is not scanned and completes in its flow's order with no event and a segment record with len_err. Its flow flags are applied, and the flow's byte offset does not advance. It is not counted in CNT[16] or CNT[17]. RING_CNT[4]
 
-An unscanned segment leaves its flow's group states as they were, unless its flow_start restarts the flow. The segment record's err bit reports context and table errors as in the inline verdict, independently of len_err and dma_err.
+An unscanned segment leaves its flow's group states as they were, unless the segment starts the flow or moves it to the active rule set, as described under Loading a rule set. The segment record's err bit reports context and table errors as in the inline verdict, independently of len_err and dma_err.
 
 Ring registers
 ~~~~~~~~~~~~~~
