@@ -208,6 +208,9 @@ module tb_lookaside;
   longint writes_seen;
   bit r_taken;
   bit b_taken;
+  line_addr_t desc_err_line;
+  bit desc_err_armed;
+  longint cq_full_cycles;
   int r_from;
 
   function automatic bit bad_line(line_addr_t line);
@@ -270,6 +273,7 @@ module tb_lookaside;
         b_q.push_back(b);
       end
       if (bvalid && bready) b_taken = 1'b1;
+      if (u_dut.u_egress.o_cq_full) cq_full_cycles++;
     end
   end
 
@@ -302,6 +306,10 @@ module tb_lookaside;
           rid <= rd_q[r_from][0].id;
           rdata <= host_line(line);
           rresp <= bad_line(line) ? RESP_SLVERR : AXI_RESP_OKAY;
+          if (r_from == 0 && desc_err_armed && line == desc_err_line) begin
+            desc_err_armed = 0;
+            rresp <= RESP_SLVERR;
+          end
           rlast <= rd_q[r_from][0].sent == rd_q[r_from][0].beats - 1;
         end
       end
@@ -328,6 +336,8 @@ module tb_lookaside;
   int dma_errs;
   int len_errs;
   txd_env env;
+  bit expect_cq_full;
+  int irq_wait;
 
   function automatic record_t seg_record(ref_verdict_t v, flow_id_t flow, cookie_t cookie,
                                          bit len_error, bit dma_error);
@@ -430,6 +440,19 @@ module tb_lookaside;
     if (taken != 0) env.reg_write(REG_CQ_HEAD, 32'(cq_head));
   endtask
 
+  // Restart the ring after a descriptor read error, then read completions
+  int stops_cleared;
+  task automatic service();
+    logic [31:0] status;
+    env.reg_read(REG_RING_STATUS, status);
+    if (status[RS_SQ_STOPPED]) begin
+      env.reg_write(REG_RING_STATUS, 32'h1 << RS_SQ_STOPPED);
+      stops_cleared++;
+      tb_note("submission ring stopped by a descriptor read error, restarted");
+    end
+    poll();
+  endtask
+
   function automatic int sq_free(int head);
     return (1 << SQ_LOG) - 1 - ((sq_tail - head) & ((1 << SQ_LOG) - 1));
   endfunction
@@ -445,6 +468,11 @@ module tb_lookaside;
     sys.rst_n = 1'b0;
     writes_seen = 0;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) case_dir = "build/cases/multi";
+    expect_cq_full = $test$plusargs("EXPECT_CQ_FULL");
+    if (!$value$plusargs("IRQ_WAIT=%d", irq_wait)) irq_wait = 0;
+    cq_full_cycles = 0;
+    stops_cleared = 0;
+    desc_err_armed = 1;
     env = new(sys, pkt_in, pkt_out, ev_out, dram, regs);
     env.start();
     tb_note($sformatf("lookaside smoke, case %s", case_dir));
@@ -464,44 +492,57 @@ module tb_lookaside;
     env.reg_read(16'h02FC, data, 2'b10);
     env.program_and_commit();
     env.reg_write(REG_INT_ENABLE, 32'hFFF);
+    env.expect_reg(REG_CQ_IRQ, '1, CQ_IRQ_RESET, "CQ_IRQ reset value");
+    if (irq_wait != 0) env.reg_write(REG_CQ_IRQ, {16'(irq_wait), 16'hFFFF});
     sq_tail = 0;
     cq_head = 0;
     cq_phase = 1;
+    begin
+      addr_t a;
+      a = SQ_BASE + addr_t'(((env.cs.segments.size() + 1) / 2) % (1 << SQ_LOG) * DESC_BYTES);
+      desc_err_line = a[ADDR_W-1:LINE_OFFSET_W];
+    end
 
-    // Post the case traffic in ring order while reading completions
+    // Post the case traffic in ring order, and read completions only when the
+    // submission ring is full, so that the completion ring fills first
     start = tb_cycle;
     foreach (env.cs.segments[i]) begin
       if (env.cs.segments[i].malformed) continue;
       forever begin
         env.reg_read(REG_SQ_HEAD, data);
         if (sq_free(int'(data)) > 0) break;
-        poll();
+        service();
       end
       post(env.cs.segments[i]);
       if (posted % 4 == 0) env.reg_write(REG_SQ_TAIL, 32'(sq_tail));
-      if (posted % 8 == 0) poll();
     end
     env.reg_write(REG_SQ_TAIL, 32'(sq_tail));
+    env.reg_write(REG_CQ_SIZE, CQ_LOG, 2'b10);
+    env.expect_reg(REG_RING_STATUS, 32'h1, 32'h0, "RING_STATUS busy");
+    env.clocks(20000);
     while (records_seen < records_expected && tb_cycle - start < 2_000_000) begin
-      poll();
+      service();
       env.clocks(50);
     end
-    tb_note($sformatf("%0d descriptors, %0d records in %0d cycles, %0d payload errors, %0d length errors",
-                      posted, records_seen, tb_cycle - start, dma_errs, len_errs));
+    tb_note($sformatf("%0d descriptors, %0d records in %0d cycles, %0d payload errors, %0d length errors, %0d cycles with the completion ring full",
+                      posted, records_seen, tb_cycle - start, dma_errs, len_errs, cq_full_cycles));
     if (records_seen != records_expected) begin
       tb_error($sformatf("%0d records of %0d expected", records_seen, records_expected));
     end
     env.clocks(200);
     expect_ring(RCNT_DESC, 32'(posted), "descriptors taken");
     expect_ring(RCNT_PAYLOAD_ERR, 32'(dma_errs), "payload errors");
+    expect_ring(RCNT_DESC_ERR, 32'(stops_cleared), "descriptor read stops");
+    if (desc_err_armed) tb_error("the descriptor read error was never returned");
+    if (stops_cleared != 1) tb_error($sformatf("%0d ring stops, expected 1", stops_cleared));
+    if (expect_cq_full && cq_full_cycles == 0) tb_error("the completion ring never filled");
     expect_ring(RCNT_LEN_ERR, 32'(len_errs), "length errors");
     expect_ring(RCNT_RECORDS, 32'(records_seen), "records written");
     env.expect_reg(env.counter_addr(CNT_SEG_OUT), '1, 32'(posted), "segments released");
     env.expect_reg(REG_SQ_HEAD, '1, 32'(sq_tail), "SQ_HEAD");
     env.expect_reg(REG_CQ_TAIL, 32'hFFFF, 32'(cq_head), "CQ_TAIL");
     env.expect_reg(REG_RING_STATUS, 32'h7, 32'h1, "RING_STATUS idle");
-    env.expect_reg(REG_INT_STATUS, 32'h3 << 10, {dma_errs + len_errs != 0, 1'b1} << 10,
-                   "ring interrupts");
+    env.expect_reg(REG_INT_STATUS, 32'h3 << 10, 32'h3 << 10, "ring interrupts");
     if (tb_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s (%0d errors)", tb_first_error, tb_errors);
     $finish;
