@@ -74,6 +74,7 @@ module txd_dma_fetch
   addr_t                          desc_addr;
   // verilator lint_on UNUSEDSIGNAL
   logic       [    DESC_SLOT_W:0] to_block;
+  logic       [  DESC_SLOT_W-1:0] block_slot;
   logic       [      DESCS_W-1:0] count;
   logic       [      BURST_W-1:0] beats;
   logic                           can_issue;
@@ -107,8 +108,9 @@ module txd_dma_fetch
   assign desc_addr = {i_cfg.sq_base, LINE_OFFSET_W'(0)} + ADDR_W'({fetch_idx_r, 5'd0});
 
   // A burst stays inside its 256-byte block and inside the ring
-  assign to_block = (DESC_SLOT_W + 1)'(BURST_BEATS * BEAT_DESCS) -
-      (DESC_SLOT_W + 1)'(desc_addr[7:5]);
+  // The base is line aligned, so the slot in the block needs only low bits
+  assign block_slot = {i_cfg.sq_base[BLOCK_LINES_W-1:0], 1'b0} + fetch_idx_r[DESC_SLOT_W-1:0];
+  assign to_block = (DESC_SLOT_W + 1)'(BURST_BEATS * BEAT_DESCS) - (DESC_SLOT_W + 1)'(block_slot);
 
   always_comb begin
     count = DESCS_W'(to_block);
@@ -116,7 +118,7 @@ module txd_dma_fetch
     if (32'(to_end) < 32'(count)) count = DESCS_W'(to_end);
   end
 
-  assign beats = BURST_W'((32'(fetch_idx_r[0]) + 32'(count) + 1) / 2);
+  assign beats = BURST_W'((32'(fetch_idx_r[0]) + 32'(count) + 1) >> 1);
 
   // Reserve queue room for every beat before the read goes out
   assign can_issue = i_open && !stopped_r && !dropping_r && (avail != '0) &&
