@@ -255,12 +255,12 @@ module tb_dma;
     s.seq = seq_next;
     seq_next++;
     s.dma_err = 0;
-    s.beats = 1;
+    s.beats   = 1;
     if (!s.len_err && len != 0) begin
       line_addr_t first;
       line_addr_t last;
       first = a[ADDR_W-1:LINE_OFFSET_W];
-      last = addr_t'(a + addr_t'(len) - 1) >> LINE_OFFSET_W;
+      last  = addr_t'(a + addr_t'(len) - 1) >> LINE_OFFSET_W;
       for (line_addr_t l = first; l <= last; l++) begin
         pay_lines_q.push_back(l);
         if (bad_line(l)) s.dma_err = 1;
@@ -315,8 +315,8 @@ module tb_dma;
     rem = s.len_err ? 0 : int'(s.d.len) - cur_beat * LINE_BYTES;
     keep = (rem >= LINE_BYTES) ? '1 : ((KEEP_W'(1) << rem) - 1'b1);
     user = in_tuser_t'(tuser);
-    if (tkeep != keep) fail($sformatf("segment %0d beat %0d: keep %h, expected %h", s.seq,
-                                      cur_beat, tkeep, keep));
+    if (tkeep != keep)
+      fail($sformatf("segment %0d beat %0d: keep %h, expected %h", s.seq, cur_beat, tkeep, keep));
     if (tlast != (cur_beat == s.beats - 1)) begin
       fail($sformatf("segment %0d beat %0d of %0d: last %0b", s.seq, cur_beat, s.beats, tlast));
     end
@@ -325,16 +325,30 @@ module tb_dma;
       fail($sformatf("segment %0d: TUSER %h does not match its descriptor", s.seq, tuser));
     end
     if (noscan != (tlast && (s.len_err || s.dma_err))) begin
-      fail($sformatf("segment %0d beat %0d: no-scan %0b, len_err %0b dma_err %0b", s.seq,
-                     cur_beat, noscan, s.len_err, s.dma_err));
+      fail($sformatf(
+           "segment %0d beat %0d: no-scan %0b, len_err %0b dma_err %0b",
+           s.seq,
+           cur_beat,
+           noscan,
+           s.len_err,
+           s.dma_err
+           ));
     end
     if (!s.dma_err && !s.len_err) begin
       for (int i = 0; i < KEEP_W; i++) begin
         addr_t a;
         a = s.d.addr + addr_t'(cur_beat * LINE_BYTES + i);
         if (keep[i] && tdata[8*i+:8] != pattern(a)) begin
-          fail($sformatf("segment %0d beat %0d byte %0d: %h, expected %h", s.seq, cur_beat, i,
-                         tdata[8*i+:8], pattern(a)));
+          fail($sformatf(
+               "segment %0d beat %0d byte %0d: %h, expected %h",
+               s.seq,
+               cur_beat,
+               i,
+               tdata[8*i+:8],
+               pattern(
+                   a
+               )
+               ));
           break;
         end
       end
@@ -437,9 +451,16 @@ module tb_dma;
         end else if (tag_wr.tag.cookie != tag_expect.d.cookie ||
                      tag_wr.tag.len_err != tag_expect.len_err ||
                      tag_wr.tag.dma_err != tag_expect.dma_err) begin
-          fail($sformatf("segment %0d: tag %h/%0b/%0b, expected %h/%0b/%0b", tag_expect.seq,
-                         tag_wr.tag.cookie, tag_wr.tag.len_err, tag_wr.tag.dma_err,
-                         tag_expect.d.cookie, tag_expect.len_err, tag_expect.dma_err));
+          fail($sformatf(
+               "segment %0d: tag %h/%0b/%0b, expected %h/%0b/%0b",
+               tag_expect.seq,
+               tag_wr.tag.cookie,
+               tag_wr.tag.len_err,
+               tag_wr.tag.dma_err,
+               tag_expect.d.cookie,
+               tag_expect.len_err,
+               tag_expect.dma_err
+               ));
         end
       end
       if (sq_stopped && !stopped_seen) begin
@@ -455,8 +476,12 @@ module tb_dma;
         found = 0;
         foreach (err_lines[i]) if (err_lines[i] == stop_line) found = 1;
         if (!found) begin
-          fail($sformatf("ring stopped at entry %0d (line %h), which returned no error (%p)",
-                         sq_head, stop_line, err_lines));
+          fail($sformatf(
+               "ring stopped at entry %0d (line %h), which returned no error (%p)",
+               sq_head,
+               stop_line,
+               err_lines
+               ));
         end
         err_lines.delete();
       end
@@ -486,7 +511,7 @@ module tb_dma;
       end
       rvalid <= 1'b0;
       can_desc = desc_rd_q.size() != 0 && desc_rd_q[0].due <= cycle;
-      can_pay = pay_rd_q.size() != 0 && pay_rd_q[0].due <= cycle;
+      can_pay  = pay_rd_q.size() != 0 && pay_rd_q[0].due <= cycle;
       if ((can_desc || can_pay) && $urandom_range(0, 99) < rvalid_pct) begin
         if (can_desc && (!can_pay || $urandom_range(0, 1) == 0)) begin
           r_from = 0;
@@ -554,14 +579,20 @@ module tb_dma;
   // Wait until every posted descriptor has left on the stream
   task automatic drain(string what);
     longint start;
-    start = cycle;
+    start   = cycle;
     posting = 0;
     while ((posted_q.size() != 0 || report_q.size() != 0) && cycle - start < 400000) begin
       @(posedge clk);
     end
     if (posted_q.size() != 0) begin
-      fail($sformatf("%s: %0d descriptors never left (head %0d, tail %0d, stopped %0b)", what,
-                     posted_q.size(), sq_head, host_tail, sq_stopped));
+      fail($sformatf(
+           "%s: %0d descriptors never left (head %0d, tail %0d, stopped %0b)",
+           what,
+           posted_q.size(),
+           sq_head,
+           host_tail,
+           sq_stopped
+           ));
     end
     repeat (20) @(posedge clk);
     if (fetch_busy) fail($sformatf("%s: fetch still busy after the drain", what));
@@ -579,7 +610,7 @@ module tb_dma;
     cfg.sq_base = ring_base_t'(RING_REGION[ADDR_W-1:6]) + ring_base_t'($urandom_range(0, 4095));
     cfg.sq_size = ring_log_t'(log_size);
     cfg.sq_tail = '0;
-    host_tail = 0;
+    host_tail   = 0;
   endtask
 
   task automatic clear_model();
@@ -757,8 +788,8 @@ module tb_dma;
     end
 
     if (payload_err_pulses != payload_err_expect) begin
-      fail($sformatf("%0d payload error pulses, expected %0d", payload_err_pulses,
-                     payload_err_expect));
+      fail($sformatf(
+           "%0d payload error pulses, expected %0d", payload_err_pulses, payload_err_expect));
     end
     if (len_err_pulses != len_err_expect) begin
       fail($sformatf("%0d length error pulses, expected %0d", len_err_pulses, len_err_expect));

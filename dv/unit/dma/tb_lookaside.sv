@@ -281,7 +281,7 @@ module tb_lookaside;
   always @(negedge clk) begin
     arready <= rst_n && ($urandom_range(0, 99) < 85);
     awready <= rst_n && ($urandom_range(0, 99) < 85);
-    wready <= rst_n && ($urandom_range(0, 99) < 85);
+    wready  <= rst_n && ($urandom_range(0, 99) < 85);
     if (!rst_n) begin
       rvalid <= 1'b0;
       bvalid <= 1'b0;
@@ -301,7 +301,7 @@ module tb_lookaside;
         if ((can[0] || can[1]) && $urandom_range(0, 99) < 85) begin
           line_addr_t line;
           r_from = (can[0] && (!can[1] || $urandom_range(0, 1) == 0)) ? 0 : 1;
-          line = rd_q[r_from][0].line + line_addr_t'(rd_q[r_from][0].sent);
+          line   = rd_q[r_from][0].line + line_addr_t'(rd_q[r_from][0].sent);
           rvalid <= 1'b1;
           rid <= rd_q[r_from][0].id;
           rdata <= host_line(line);
@@ -341,7 +341,7 @@ module tb_lookaside;
 
   function automatic record_t seg_record(ref_verdict_t v, flow_id_t flow, cookie_t cookie,
                                          bit len_error, bit dma_error);
-    record_t r;
+    record_t   r;
     seg_body_t body;
     r = '0;
     body = '0;
@@ -395,8 +395,8 @@ module tb_lookaside;
       r.cookie = d.cookie;
       expect_q[seg.flow_id].push_back(r);
     end
-    expect_q[seg.flow_id].push_back(seg_record(verdict, flow_id_t'(seg.flow_id), d.cookie,
-                                                len_error, dma_error));
+    expect_q[seg.flow_id].push_back(
+        seg_record(verdict, flow_id_t'(seg.flow_id), d.cookie, len_error, dma_error));
     records_expected += events.size() + 1;
     if (len_error) len_errs++;
     if (dma_error) dma_errs++;
@@ -421,7 +421,7 @@ module tb_lookaside;
       r = record_t'(line[a[5]*RECORD_W+:RECORD_W]);
       if (r.phase != cq_phase) break;
       body = seg_body_t'(r.body);
-      ev = event_t'(r.body);
+      ev   = event_t'(r.body);
       flow = r.segment ? int'(body.flow_id) : int'(ev.flow_id);
       if (!expect_q.exists(flow) || expect_q[flow].size() == 0) begin
         tb_error($sformatf("record %0d for flow %0d not expected: %h", records_seen, flow, r));
@@ -465,7 +465,7 @@ module tb_lookaside;
     string case_dir;
     logic [31:0] data;
     longint start;
-    sys.rst_n = 1'b0;
+    sys.rst_n   = 1'b0;
     writes_seen = 0;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) case_dir = "build/cases/multi";
     expect_cq_full = $test$plusargs("EXPECT_CQ_FULL");
@@ -494,8 +494,8 @@ module tb_lookaside;
     env.reg_write(REG_INT_ENABLE, 32'hFFF);
     env.expect_reg(REG_CQ_IRQ, '1, CQ_IRQ_RESET, "CQ_IRQ reset value");
     if (irq_wait != 0) env.reg_write(REG_CQ_IRQ, {16'(irq_wait), 16'hFFFF});
-    sq_tail = 0;
-    cq_head = 0;
+    sq_tail  = 0;
+    cq_head  = 0;
     cq_phase = 1;
     begin
       addr_t a;
@@ -524,8 +524,15 @@ module tb_lookaside;
       service();
       env.clocks(50);
     end
-    tb_note($sformatf("%0d descriptors, %0d records in %0d cycles, %0d payload errors, %0d length errors, %0d cycles with the completion ring full",
-                      posted, records_seen, tb_cycle - start, dma_errs, len_errs, cq_full_cycles));
+    tb_note($sformatf(
+            "%0d descriptors, %0d records in %0d cycles, %0d payload errors, %0d length errors, %0d cycles with the completion ring full",
+            posted,
+            records_seen,
+            tb_cycle - start,
+            dma_errs,
+            len_errs,
+            cq_full_cycles
+            ));
     if (records_seen != records_expected) begin
       tb_error($sformatf("%0d records of %0d expected", records_seen, records_expected));
     end
