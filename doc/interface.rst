@@ -734,7 +734,7 @@ Submission ring
 
 The submission ring holds 2^SQ_SIZE descriptors of 32 bytes from SQ_BASE. Entry *i* is at ``SQ_BASE + 32i``. The ring is empty when SQ_HEAD equals SQ_TAIL, so at most 2^SQ_SIZE - 1 descriptors can be posted. To post descriptors, write them at SQ_TAIL and the following entries, then write SQ_TAIL with the index after the last one, modulo the ring size. A write of SQ_TAIL with a value at or above the ring size is refused.
 
-The block fetches the posted entries in bursts and advances SQ_HEAD past each descriptor whose read has returned without error. An entry before SQ_HEAD has been read and can be written again. The block keeps fetching while SQ_TAIL differs from the entry it will read next and it has room for the descriptors. When the payload buffer, the descriptor pool or the pending-flow table is full, the block stops reading descriptors and payload until room frees, and no descriptor is dropped.
+The block fetches the posted entries in bursts of whole 64-byte lines and advances SQ_HEAD past each descriptor whose read has returned without error. A line holds two entries, so a read can also cover an entry that is not posted yet, and that entry is ignored until it is fetched again after you post it. An entry before SQ_HEAD has been read and can be written again. The block keeps fetching while SQ_TAIL differs from the entry it will read next and it has room for the descriptors. When the payload buffer, the descriptor pool or the pending-flow table is full, the block stops reading descriptors and payload until room frees, and no descriptor is dropped.
 
 .. list-table:: Descriptor
    :header-rows: 1
