@@ -206,6 +206,9 @@ module tb_lookaside;
   wr_data_t w_q[$];
   wr_resp_t b_q[$];
   longint writes_seen;
+  int write_err_every;
+  int write_errs;
+  record_t lost[addr_t];
   bit r_taken;
   bit b_taken;
   line_addr_t desc_err_line;
@@ -265,10 +268,30 @@ module tb_lookaside;
         line = aw_q.pop_front();
         w = w_q.pop_front();
         writes_seen++;
-        data = host_line(line);
-        for (int i = 0; i < LINE_BYTES; i++) if (w.strb[i]) data[8*i+:8] = w.data[8*i+:8];
-        host[line] = data;
         b.resp = AXI_RESP_OKAY;
+
+        // A failed write keeps its record for the check. The entry would keep a
+        // record from two passes back, whose phase looks current, so the model
+        // marks it with the failed record's phase to keep the checker in step.
+        if (write_err_every != 0 && writes_seen % write_err_every == 0) begin
+          addr_t   a;
+          record_t failed;
+          record_t mark;
+          a = {line, LINE_OFFSET_W'(0)} + (w.strb[LINE_BYTES-1] ? addr_t'(RECORD_BYTES) : '0);
+          failed = w.strb[LINE_BYTES-1] ? w.data[LINE_W-1:RECORD_W] : w.data[RECORD_W-1:0];
+          lost[a] = failed;
+          mark = '0;
+          mark.phase = failed.phase;
+          data = host_line(line);
+          data[a[5]*RECORD_W+:RECORD_W] = mark;
+          host[line] = data;
+          b.resp = RESP_SLVERR;
+          write_errs++;
+        end else begin
+          data = host_line(line);
+          for (int i = 0; i < LINE_BYTES; i++) if (w.strb[i]) data[8*i+:8] = w.data[8*i+:8];
+          host[line] = data;
+        end
         b.due = longint'(tb_cycle) + $urandom_range(10, 60);
         b_q.push_back(b);
       end
@@ -419,7 +442,12 @@ module tb_lookaside;
       a = CQ_BASE + addr_t'(cq_head * RECORD_BYTES);
       line = host_line(a[ADDR_W-1:LINE_OFFSET_W]);
       r = record_t'(line[a[5]*RECORD_W+:RECORD_W]);
-      if (r.phase != cq_phase) break;
+      if (lost.exists(a)) begin
+        r = lost[a];
+        lost.delete(a);
+      end else if (r.phase != cq_phase) begin
+        break;
+      end
       body = seg_body_t'(r.body);
       ev   = event_t'(r.body);
       flow = r.segment ? int'(body.flow_id) : int'(ev.flow_id);
@@ -467,6 +495,8 @@ module tb_lookaside;
     longint start;
     sys.rst_n   = 1'b0;
     writes_seen = 0;
+    write_errs  = 0;
+    if (!$value$plusargs("WRITE_ERR_EVERY=%d", write_err_every)) write_err_every = 0;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) case_dir = "build/cases/multi";
     expect_cq_full = $test$plusargs("EXPECT_CQ_FULL");
     if (!$value$plusargs("IRQ_WAIT=%d", irq_wait)) irq_wait = 0;
@@ -525,13 +555,14 @@ module tb_lookaside;
       env.clocks(50);
     end
     tb_note($sformatf(
-            "%0d descriptors, %0d records in %0d cycles, %0d payload errors, %0d length errors, %0d cycles with the completion ring full",
+            "%0d descriptors, %0d records in %0d cycles, %0d payload errors, %0d length errors, %0d cycles with the completion ring full, %0d record write errors",
             posted,
             records_seen,
             tb_cycle - start,
             dma_errs,
             len_errs,
-            cq_full_cycles
+            cq_full_cycles,
+            write_errs
             ));
     if (records_seen != records_expected) begin
       tb_error($sformatf("%0d records of %0d expected", records_seen, records_expected));
@@ -544,7 +575,8 @@ module tb_lookaside;
     if (stops_cleared != 1) tb_error($sformatf("%0d ring stops, expected 1", stops_cleared));
     if (expect_cq_full && cq_full_cycles == 0) tb_error("the completion ring never filled");
     expect_ring(RCNT_LEN_ERR, 32'(len_errs), "length errors");
-    expect_ring(RCNT_RECORDS, 32'(records_seen), "records written");
+    expect_ring(RCNT_RECORDS, 32'(records_seen - write_errs), "records written");
+    expect_ring(RCNT_RECORD_ERR, 32'(write_errs), "record write errors");
     env.expect_reg(env.counter_addr(CNT_SEG_OUT), '1, 32'(posted), "segments released");
     env.expect_reg(REG_SQ_HEAD, '1, 32'(sq_tail), "SQ_HEAD");
     env.expect_reg(REG_CQ_TAIL, 32'hFFFF, 32'(cq_head), "CQ_TAIL");
