@@ -811,7 +811,7 @@ Every error below raises INT_STATUS bit 11 (ring_err) once and increments its co
    * - Read error on a payload burst
      - The segment is not scanned and completes in its flow's order with no event and a segment record with dma_err. Its flow flags are applied, and the flow's byte offset advances by its length, as for a malformed inline packet. RING_CNT[2] counts each such segment
    * - Write error on a completion record
-     - The record is not written again, and its ring entry is used. The block goes on with the next record. RING_CNT[3]
+     - The record is not written again, and its ring entry is used. The block goes on with the next record. RING_CNT[3]. Note that the entry keeps what it held before, which can carry the phase you expect, so treat this error as fatal for the completion ring and set the ring up again
    * - Length above 65,535
      - The payload is not read. The segment is not scanned and completes in its flow's order with no event and a segment record with len_err. Its flow flags are applied, and the flow's byte offset does not advance. It is not counted in CNT[16] or CNT[17]. RING_CNT[4]
 
