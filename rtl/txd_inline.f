@@ -1,60 +1,3 @@
-+incdir+rtl/pkg
-rtl/pkg/txd_pkg.sv
-rtl/pkg/txd_regs_pkg.sv
-rtl/pkg/txd_cluster_pkg.sv
-rtl/ctrl/txd_ctrl_pkg.sv
-rtl/fcm/txd_fcm_pkg.sv
-rtl/match/txd_match_pkg.sv
-rtl/lib/txd_fifo.sv
-rtl/lib/txd_pipe_reg.sv
-rtl/lib/txd_ram_1r1w.sv
-rtl/lib/txd_ram_1rw.sv
-rtl/lib/txd_rr_arb.sv
-rtl/cluster/txd_accept_out.sv
-rtl/cluster/txd_bank_arb.sv
-rtl/cluster/txd_cluster.sv
-rtl/cluster/txd_l1.sv
-rtl/cluster/txd_l1_bank.sv
-rtl/cluster/txd_lane_queue.sv
-rtl/cluster/txd_mshr.sv
-rtl/cluster/txd_mshr_lane.sv
-rtl/cluster/txd_opcoll.sv
-rtl/cluster/txd_warp_sched.sv
-rtl/cluster/txd_win_fetch.sv
-rtl/cluster/txd_writeback.sv
-rtl/cluster/txd_xpipe.sv
-rtl/cluster/txd_xpipe_addr.sv
-rtl/ctrl/txd_commit_seq.sv
-rtl/ctrl/txd_counters.sv
-rtl/ctrl/txd_ctrl.sv
-rtl/ctrl/txd_ctrl_axil.sv
-rtl/ctrl/txd_ctrl_regs.sv
-rtl/ctrl/txd_version_mgr.sv
+-f rtl/txd_core.f
 rtl/egress/txd_egress_inline.sv
-rtl/fcm/txd_ctx_sweep_ram.sv
-rtl/fcm/txd_ctx_pins.sv
-rtl/fcm/txd_ctx_lookup.sv
-rtl/fcm/txd_ctx_writer.sv
-rtl/fcm/txd_ctx_cache.sv
-rtl/fcm/txd_fcm.sv
-rtl/fcm/txd_fcm_finish.sv
-rtl/fcm/txd_fcm_start.sv
-rtl/ingress/txd_ingress.sv
-rtl/ingress/txd_ingress_pft.sv
-rtl/ingress/txd_ingress_queue.sv
-rtl/ingress/txd_ingress_seg.sv
-rtl/ingress/txd_payload_buf.sv
-rtl/l2/txd_axi_master.sv
-rtl/l2/txd_l2.sv
-rtl/l2/txd_l2_bank.sv
-rtl/match/txd_match.sv
-rtl/match/txd_match_intake.sv
-rtl/match/txd_match_follow.sv
-rtl/match/txd_match_head_sel.sv
-rtl/match/txd_match_pop_q.sv
-rtl/match/txd_match_bank.sv
-rtl/match/txd_match_merge.sv
-rtl/match/txd_match_pool.sv
-rtl/match/txd_match_walk.sv
-rtl/top/txd_core.sv
 rtl/top/txd_inline_top.sv
