@@ -108,69 +108,78 @@ module txd_opcoll
   } step_src_e;
 
   // Per-entry flops
-  step_src_e                        step_src_r         [LANE_THREADS];
-  parked_t                          parked_r           [LANE_THREADS];
-  page_t                            cur_page_r         [LANE_THREADS];
-  page_t                            next_page_r        [LANE_THREADS];
-  logic      [               7:0]   fetch_offset_r     [LANE_THREADS];
+  step_src_e                    step_src_r          [ LANE_THREADS];
+  parked_t                      parked_r            [ LANE_THREADS];
+  page_t                        cur_page_r          [ LANE_THREADS];
+  page_t                        next_page_r         [ LANE_THREADS];
+  logic      [             7:0] fetch_offset_r      [ LANE_THREADS];
 
   // Pick and S0 stage
-  logic                             pick_any;
-  logic                             s0_valid_r;
-  logic                             s0_again_r;
-  entry_t                           s0_entry_r;
-  step_src_e                        s0_src_r;
-  step_t                            s5_step_r;
-  logic      [      WINDOW_W-1:0]   s0_window;
-  thread_t                          s0_thread;
-  step_t                            s0_step_ram;
-  step_t                            s0_wake_step_ram;
-  step_t                            s0_step;
-  svec_t                            s0_svec;
-  logic      [         POS_W-1:0]   s0_pos;
-  logic      [               7:0]   s0_byte;
-  logic                             s0_issue;
+  logic                         pick_any;
+  logic                         s0_valid_r;
+  logic                         s0_again_r;
+  entry_t                       s0_entry_r;
+  step_src_e                    s0_src_r;
+  step_t                        s5_step_r;
+  logic      [    WINDOW_W-1:0] s0_window;
+  thread_t                      s0_thread;
+  step_t                        s0_step_ram;
+  step_t                        s0_wake_step_ram;
+  step_t                        s0_step;
+  svec_t                        s0_svec;
+  logic      [       POS_W-1:0] s0_pos;
+  logic      [             7:0] s0_byte;
+  logic                         s0_issue;
 
   // S1 stage
-  logic                             issue_valid_r;
-  entry_t                           issue_entry_r;
-  svec_t                            issue_svec_r;
-  logic                             issue_last_byte_r;
-  logic                             issue_window_last_r;
-  logic      [  STATE_BITS_W-1:0]   issue_state_bits_r;
-  table_t                           issue_table;
-  logic      [   CLASS_ROW_W-1:0]   class_row          [  NUM_VSLOTS];
-  logic      [   CLASS_ROW_W-1:0]   issue_class_row;
-  logic      [    NUM_VSLOTS-1:0]   class_re;
-  logic      [    NUM_VSLOTS-1:0]   class_we;
+  logic                         issue_valid_r;
+  entry_t                       issue_entry_r;
+  svec_t                        issue_svec_r;
+  logic                         issue_last_byte_r;
+  logic                         issue_window_last_r;
+  logic      [STATE_BITS_W-1:0] issue_state_bits_r;
+  table_t                       issue_table;
+  logic      [ CLASS_ROW_W-1:0] class_row           [   NUM_VSLOTS];
+  logic      [ CLASS_ROW_W-1:0] issue_class_row;
+  logic      [  NUM_VSLOTS-1:0] class_re;
+  logic      [  NUM_VSLOTS-1:0] class_we;
 
   // Write-back stages
-  svec_t                            carry_svec;
-  svec_t                            carry_r            [XPIPE_LATENCY];
-  parked_t                          park_data;
-  parked_t                          wake_data;
-  thread_t                          create_thread;
-  table_t                           create_table;
-  step_t                            s5_step;
-  step_t                            wake_step;
+  svec_t                        carry_svec;
+  svec_t                        carry_r             [XPIPE_LATENCY];
+  parked_t                      park_data;
+  parked_t                      wake_data;
+  thread_t                      create_thread;
+  table_t                       create_table;
+  step_t                        s5_step;
+  step_t                        wake_step;
 
   // Split the records into the register files
   always_comb begin
-    create_thread.reserved   = i_create.svec.reserved;
-    create_thread.rescan     = i_create.svec.rescan;
-    create_thread.slot       = i_create.svec.slot;
-    create_thread.gidx       = i_create.svec.gidx;
-    create_thread.group      = i_create.svec.group;
-    create_thread.len        = i_create.len;
+    create_thread.reserved = i_create.svec.reserved;
+    create_thread.rescan = i_create.svec.rescan;
+    create_thread.slot = i_create.svec.slot;
+    create_thread.gidx = i_create.svec.gidx;
+    create_thread.group = i_create.svec.group;
+    create_thread.len = i_create.len;
     create_thread.state_bits = i_create.state_bits;
-    create_thread.first      = '{err: i_create.svec.err, offset: i_create.svec.offset, state: i_create.svec.state};
+    create_thread.first = '{
+        err: i_create.svec.err,
+        offset: i_create.svec.offset,
+        state: i_create.svec.state
+    };
 
-    create_table.table_base  = i_create.table_base;
-    create_table.row_shift   = i_create.row_shift;
-    create_table.base_hash   = i_create.base_hash;
+    create_table.table_base = i_create.table_base;
+    create_table.row_shift = i_create.row_shift;
+    create_table.base_hash = i_create.base_hash;
 
-    s5_step                  = '{err: i_s5_wsvec.err, offset: i_s5_wsvec.offset, state: i_s5_wsvec.state};
-    wake_step                = '{err: i_wake_wsvec.err, offset: i_wake_wsvec.offset, state: i_wake_wsvec.state};
+    s5_step.err = i_s5_wsvec.err;
+    s5_step.offset = i_s5_wsvec.offset;
+    s5_step.state = i_s5_wsvec.state;
+
+    wake_step.err = i_wake_wsvec.err;
+    wake_step.offset = i_wake_wsvec.offset;
+    wake_step.state = i_wake_wsvec.state;
   end
 
   // Read the picked entry
@@ -261,7 +270,7 @@ module txd_opcoll
   // A lane picked again in its write-back cycle read its entry before that
   // write landed, so it takes the registered write-back word instead.
   always_comb begin
-    unique case (s0_src_r)
+    case (s0_src_r)
       SRC_STEP: s0_step = s0_step_ram;
       SRC_WAKE: s0_step = s0_wake_step_ram;
       default:  s0_step = s0_thread.first;
@@ -444,7 +453,7 @@ module txd_opcoll
       end
     end
 
-    // Fetch the next window one window size on
+    // Move the fetch offset and pages on by one window
     always_ff @(posedge i_clk) begin
       if (create_hit) begin
         cur_page_r[e]     <= i_create.first_page;
@@ -502,17 +511,19 @@ module txd_opcoll
 
   // Shadow of the thread table in flops
   // Every read from the register files is checked against the newest
-  // write, so a missing bypass or a stale bank shows at the read.
-  svec_t                         shadow_svec      [LANE_THREADS];
-  logic     [    WINDOW_W-1:0]   shadow_window    [LANE_THREADS];
-  logic     [       POS_W-1:0]   shadow_pos       [LANE_THREADS];
-  offset_t                       shadow_len       [LANE_THREADS];
-  logic     [STATE_BITS_W-1:0]   shadow_state_bits[LANE_THREADS];
-  table_t                        shadow_table     [LANE_THREADS];
-  page_t                         shadow_cur_page  [LANE_THREADS];
-  page_t                         shadow_next_page [LANE_THREADS];
-  logic     [ XPIPE_LATENCY:0]   carry_valid_r;
-  entry_t                        carry_entry_r    [XPIPE_LATENCY];
+  // write, so a missing bypass or a stale bank shows at the read. The
+  // checks use case equality because a page link past the end of a segment
+  // is unknown in both copies.
+  svec_t                      shadow_svec      [ LANE_THREADS];
+  logic    [    WINDOW_W-1:0] shadow_window    [ LANE_THREADS];
+  logic    [       POS_W-1:0] shadow_pos       [ LANE_THREADS];
+  offset_t                    shadow_len       [ LANE_THREADS];
+  logic    [STATE_BITS_W-1:0] shadow_state_bits[ LANE_THREADS];
+  table_t                     shadow_table     [ LANE_THREADS];
+  page_t                      shadow_cur_page  [ LANE_THREADS];
+  page_t                      shadow_next_page [ LANE_THREADS];
+  logic    [ XPIPE_LATENCY:0] carry_valid_r;
+  entry_t                     carry_entry_r    [XPIPE_LATENCY];
 
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < LANE_THREADS; e++) begin
@@ -570,32 +581,33 @@ module txd_opcoll
 
   a_s0_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s0_issue |-> (s0_svec == shadow_svec[s0_entry_r])
-      && (s0_window == shadow_window[s0_entry_r]) && (s0_pos == shadow_pos[s0_entry_r])
-      && (s0_thread.len == shadow_len[s0_entry_r])
-      && (s0_thread.state_bits == shadow_state_bits[s0_entry_r]))
+      s0_issue |-> (s0_svec === shadow_svec[s0_entry_r])
+      && (s0_window === shadow_window[s0_entry_r]) && (s0_pos === shadow_pos[s0_entry_r])
+      && (s0_thread.len === shadow_len[s0_entry_r])
+      && (s0_thread.state_bits === shadow_state_bits[s0_entry_r]))
   else $error("txd_opcoll: entry %0d read older than its last write", s0_entry_r);
   a_s1_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_valid_r |-> issue_table == shadow_table[issue_entry_r])
+      issue_valid_r |-> issue_table === shadow_table[issue_entry_r])
   else $error("txd_opcoll: entry %0d issued with stale table fields", issue_entry_r);
   a_s5_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s5_we |-> carry_valid_r[XPIPE_LATENCY] && (i_s5_entry == carry_entry_r[XPIPE_LATENCY-1])
-      && (o_s5_svec == kept(shadow_svec[i_s5_entry])))
+      && (o_s5_svec === kept(shadow_svec[i_s5_entry])))
   else $error("txd_opcoll: write-back of entry %0d read a stale state vector", i_s5_entry);
   a_wake_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wake_we |-> (o_wake_svec == kept(shadow_svec[i_wake_entry]))
-      && (o_wake_state_bits == shadow_state_bits[i_wake_entry])
-      && (o_wake_window_last == (shadow_pos[i_wake_entry] == POS_W'(WINDOW_BYTES - 1)))
-      && (o_wake_last_byte == ((shadow_svec[i_wake_entry].offset + 1'b1) == shadow_len[i_wake_entry])))
+      i_wake_we |-> (o_wake_svec === kept(shadow_svec[i_wake_entry]))
+      && (o_wake_state_bits === shadow_state_bits[i_wake_entry])
+      && (o_wake_window_last === (shadow_pos[i_wake_entry] == POS_W'(WINDOW_BYTES - 1)))
+      && (o_wake_last_byte
+      === ((shadow_svec[i_wake_entry].offset + 1'b1) == shadow_len[i_wake_entry])))
   else $error("txd_opcoll: wake of entry %0d read stale operands", i_wake_entry);
   a_win_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_win_valid |-> (fetch_offset_r[i_win_entry] == shadow_svec[i_win_entry].offset[7:0])
-      && (cur_page_r[i_win_entry] == shadow_cur_page[i_win_entry])
-      && (next_page_r[i_win_entry] == shadow_next_page[i_win_entry]))
+      i_win_valid |-> (fetch_offset_r[i_win_entry] === shadow_svec[i_win_entry].offset[7:0])
+      && (cur_page_r[i_win_entry] === shadow_cur_page[i_win_entry])
+      && (next_page_r[i_win_entry] === shadow_next_page[i_win_entry]))
   else $error("txd_opcoll: window of entry %0d fetched with stale pages or offset", i_win_entry);
 `endif
 
