@@ -27,6 +27,7 @@ module txd_mshr_props
     input logic       [WORD_SEL_W-1:0] s2_word        [NUM_LANES],
     input logic                        s2_slot        [NUM_LANES],
     input bank_hash_t                  s2_bank        [NUM_LANES],
+    input logic       [ NUM_LANES-1:0] s2_class_err,
     input logic       [ NUM_LANES-1:0] s3_valid,
     input entry_t                      s3_entry       [NUM_LANES],
     input logic       [ NUM_LANES-1:0] s4_valid,
@@ -206,7 +207,8 @@ module txd_mshr_props
 
   // Check the environment
   // The address stage guarantees the bank hash of its line, given tables aligned to
-  // their size, and the formal script may cut that stage free.
+  // their size, and the formal script may cut that stage free. A step whose class is
+  // beyond its row reads no bank, so its line is not checked.
   logic [NUM_LANES-1:0] env_issue_ok;
   logic [NUM_LANES-1:0] env_line_ok;
   logic                 env_resp_ok;
@@ -215,7 +217,7 @@ module txd_mshr_props
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       env_issue_ok[l] = !i_issue_valid[l] || !busy_r[l][i_issue[l].entry];
-      env_line_ok[l] = !s2_valid[l] ||
+      env_line_ok[l] = !s2_valid[l] || s2_class_err[l] ||
           (s2_bank[l] == line_hash(s2_line[l]) && s2_slot[l] == slot_r[l][s2_entry[l]]);
     end
     env_resp_ok  = !i_l2_resp_valid || ((int'(i_l2_resp.tag) < L1_MSHRS) && out_r[resp_id]);
@@ -795,6 +797,7 @@ bind txd_xpipe txd_mshr_props u_mshr_props (
     .s2_word        (s2_word),
     .s2_slot        (s2_slot),
     .s2_bank        (s2_bank),
+    .s2_class_err   (s2_class_err),
     .s3_valid       (s3_valid),
     .s3_entry       (s3_entry),
     .s4_valid       (s4_valid_r),

@@ -11,7 +11,8 @@ module txd_xpipe_addr_props
     input logic       [ NUM_LANES-1:0] o_valid,
     input line_addr_t                  o_line       [NUM_LANES],
     input logic       [WORD_SEL_W-1:0] o_word       [NUM_LANES],
-    input bank_hash_t                  o_bank       [NUM_LANES]
+    input bank_hash_t                  o_bank       [NUM_LANES],
+    input logic       [ NUM_LANES-1:0] o_class_err
 );
 
   // Check the issue contract: tables aligned to their size, base hash from the base
@@ -28,7 +29,7 @@ module txd_xpipe_addr_props
       class_part = addr_t'(i_issue[l].cls) << 2;
       addr[l] = trans_addr(i_issue[l].table_base, i_issue[l].svec.state, i_issue[l].row_shift,
                            i_issue[l].cls);
-      env_ok[l] = !i_issue_valid[l]
+      env_ok[l] = !i_issue_valid[l] || class_beyond_row(i_issue[l].cls, i_issue[l].row_shift)
           || (((i_issue[l].table_base & (state_part | class_part)) == '0)
               && ((state_part & class_part) == '0)
               && i_issue[l].base_hash == line_hash(i_issue[l].table_base[ADDR_W-1:LINE_OFFSET_W]));
@@ -42,7 +43,7 @@ module txd_xpipe_addr_props
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      out_ok[l] = !o_valid[l]
+      out_ok[l] = !o_valid[l] || o_class_err[l]
           || (o_line[l] == addr_r[l][ADDR_W-1:LINE_OFFSET_W]
               && o_word[l] == addr_r[l][LINE_OFFSET_W-1:2]
               && o_bank[l] == line_hash(o_line[l]));
@@ -87,5 +88,6 @@ bind txd_xpipe_addr txd_xpipe_addr_props u_xpipe_addr_props (
     .o_valid      (o_valid),
     .o_line       (o_line),
     .o_word       (o_word),
-    .o_bank       (o_bank)
+    .o_bank       (o_bank),
+    .o_class_err  (o_class_err)
 );

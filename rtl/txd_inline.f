@@ -13,6 +13,8 @@ rtl/lib/txd_rr_arb.sv
 rtl/cluster/txd_accept_out.sv
 rtl/cluster/txd_bank_arb.sv
 rtl/cluster/txd_cluster.sv
+rtl/cluster/txd_hot_arb.sv
+rtl/cluster/txd_hot_table.sv
 rtl/cluster/txd_l1.sv
 rtl/cluster/txd_l1_bank.sv
 rtl/cluster/txd_lane_queue.sv

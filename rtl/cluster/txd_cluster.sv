@@ -37,6 +37,13 @@ module txd_cluster
     input logic      i_class_wr_valid,
     input class_wr_t i_class_wr,
 
+    input logic        i_hot_wr_valid,
+    input hot_wr_t     i_hot_wr,
+    // Only the hot fields of the descriptors are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input group_desc_t i_group_desc[NUM_VSLOTS][NUM_GROUPS],
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input logic i_l1_clear,
     input logic i_l1_clear_slot,
 
@@ -143,6 +150,13 @@ module txd_cluster
   logic    [   WIN_PORTS-1:0] win_req_valid;
   logic    [   WIN_PORTS-1:0] win_req_ready;
   logic    [   WIN_PORTS-1:0] win_resp_valid;
+
+  hot_desc_t                  hot_desc_r        [NUM_VSLOTS][NUM_GROUPS];
+  logic    [   NUM_LANES-1:0] hot_req_valid;
+  class_t                     hot_req_bank          [NUM_LANES];
+  hot_addr_t                  hot_req_addr          [NUM_LANES];
+  logic    [   NUM_LANES-1:0] hot_served;
+  word_t                      hot_word          [NUM_LANES];
 
   logic    [             7:0] stat_losers;
   logic    [             7:0] stat_misses;
@@ -307,6 +321,44 @@ module txd_cluster
       .o_switch_out      (switch_out)
   );
 
+  // Copy the hot states and keys of every group
+  // The copy is one cycle behind the registers, which change only while their slot is free.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_VSLOTS; s++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          hot_desc_r[s][g] <= '0;
+        end
+      end
+    end else begin
+      for (int s = 0; s < NUM_VSLOTS; s++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          hot_desc_r[s][g].state[0] <= i_group_desc[s][g].start_state;
+          hot_desc_r[s][g].valid[0] <= 1'b1;
+          hot_desc_r[s][g].key[0]   <= i_group_desc[s][g].hot_key[0];
+          for (int r = 1; r < HOT_ROWS; r++) begin
+            hot_desc_r[s][g].state[r] <= i_group_desc[s][g].hot_state[r];
+            hot_desc_r[s][g].valid[r] <= i_group_desc[s][g].hot_valid[r];
+            hot_desc_r[s][g].key[r]   <= i_group_desc[s][g].hot_key[r];
+          end
+        end
+      end
+    end
+  end
+
+  // Hot-row table
+  txd_hot_table u_hot (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (hot_req_valid),
+      .i_bank    (hot_req_bank),
+      .i_addr    (hot_req_addr),
+      .o_served  (hot_served),
+      .o_word    (hot_word),
+      .i_wr_valid(i_hot_wr_valid),
+      .i_wr      (i_hot_wr)
+  );
+
   // Transition pipeline, L1 and miss handling
   txd_xpipe #(
       .CLUSTER_ID(CLUSTER_ID)
@@ -315,6 +367,12 @@ module txd_cluster
       .i_rst_n         (i_rst_n),
       .i_issue_valid   (issue_valid),
       .i_issue         (issue),
+      .i_hot_desc      (hot_desc_r),
+      .o_hot_valid     (hot_req_valid),
+      .o_hot_bank      (hot_req_bank),
+      .o_hot_addr      (hot_req_addr),
+      .i_hot_served    (hot_served),
+      .i_hot_word      (hot_word),
       .o_result_valid  (result_valid),
       .o_result        (result),
       .o_wake_valid    (wake_valid),

@@ -112,7 +112,7 @@ module txd_writeback
   assign s5_entry = i_result.entry;
   assign s5_trans = trans_t'(i_result.word);
   assign s5_hit = i_result_valid && (i_result.outcome == STEP_HIT);
-  assign s5_terr = table_error(s5_trans.next_state, state_bits_d_r[DELAY-1]);
+  assign s5_terr = i_result.class_err || table_error(s5_trans.next_state, state_bits_d_r[DELAY-1]);
   assign s5_done = last_byte_d_r[DELAY-1] || s5_terr;
   assign s5_last_window = window_last_d_r[DELAY-1];
   assign s5_need_rec = (s5_trans.accept && !s5_terr) || s5_done;

@@ -10,6 +10,12 @@ module txd_xpipe
     input  logic                     i_rst_n,
     input  logic     [NUM_LANES-1:0] i_issue_valid,
     input  issue_t                   i_issue         [NUM_LANES],
+    input  hot_desc_t                i_hot_desc      [NUM_VSLOTS][NUM_GROUPS],
+    output logic     [NUM_LANES-1:0] o_hot_valid,
+    output class_t                   o_hot_bank      [NUM_LANES],
+    output hot_addr_t                o_hot_addr      [NUM_LANES],
+    input  logic     [NUM_LANES-1:0] i_hot_served,
+    input  word_t                    i_hot_word      [NUM_LANES],
     output logic     [NUM_LANES-1:0] o_result_valid,
     output result_t                  o_result        [NUM_LANES],
     output logic     [NUM_LANES-1:0] o_wake_valid,
@@ -39,13 +45,19 @@ module txd_xpipe
   logic          [WORD_SEL_W-1:0] s2_word        [NUM_LANES];
   logic                           s2_slot        [NUM_LANES];
   bank_hash_t                     s2_bank        [NUM_LANES];
+  logic          [ NUM_LANES-1:0] s2_hot;
+  logic          [ NUM_LANES-1:0] s2_class_err;
+  logic          [ NUM_LANES-1:0] s2_l1_valid;
 
   // Arbitration stage outputs
   logic          [  L1_BANKS-1:0] s3_bank_valid;
   line_addr_t                     s3_bank_line   [ L1_BANKS];
   logic          [WORD_SEL_W-1:0] s3_bank_word   [ L1_BANKS];
   logic                           s3_bank_slot   [ L1_BANKS];
+  logic          [ NUM_LANES-1:0] s3_l1_valid;
   logic          [ NUM_LANES-1:0] s3_valid;
+  logic          [ NUM_LANES-1:0] s3_hot_r;
+  logic          [ NUM_LANES-1:0] s3_class_err_r;
   logic          [ NUM_LANES-1:0] s3_served;
   entry_t                         s3_entry       [NUM_LANES];
   bank_hash_t                     s3_bank        [NUM_LANES];
@@ -53,6 +65,9 @@ module txd_xpipe
   // Response stage
   logic          [ NUM_LANES-1:0] s4_valid_r;
   logic          [ NUM_LANES-1:0] s4_served_r;
+  logic          [ NUM_LANES-1:0] s4_hot_r;
+  logic          [ NUM_LANES-1:0] s4_class_err_r;
+  word_t                          s4_word        [NUM_LANES];
   entry_t                         s4_entry_r     [NUM_LANES];
   bank_hash_t                     s4_bank_r      [NUM_LANES];
   step_outcome_e                  s4_bank_outcome[ L1_BANKS];
@@ -92,19 +107,29 @@ module txd_xpipe
       .i_rst_n      (i_rst_n),
       .i_issue_valid(i_issue_valid),
       .i_issue      (i_issue),
+      .i_hot_desc   (i_hot_desc),
       .o_valid      (s2_valid),
       .o_entry      (s2_entry),
       .o_line       (s2_line),
       .o_word       (s2_word),
       .o_slot       (s2_slot),
-      .o_bank       (s2_bank)
+      .o_bank       (s2_bank),
+      .o_hot        (s2_hot),
+      .o_hot_bank   (o_hot_bank),
+      .o_hot_addr   (o_hot_addr),
+      .o_class_err  (s2_class_err)
   );
+
+  // Split the lanes between the hot-row table and the L1
+  // A class beyond its row goes to neither, because its entry is not part of the table.
+  assign s2_l1_valid = s2_valid & ~s2_hot & ~s2_class_err;
+  assign o_hot_valid = s2_hot;
 
   // Bank arbitration
   txd_bank_arb u_bank_arb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_valid      (s2_valid),
+      .i_valid      (s2_l1_valid),
       .i_entry      (s2_entry),
       .i_line       (s2_line),
       .i_word       (s2_word),
@@ -114,7 +139,7 @@ module txd_xpipe
       .o_bank_line  (s3_bank_line),
       .o_bank_word  (s3_bank_word),
       .o_bank_slot  (s3_bank_slot),
-      .o_lane_valid (s3_valid),
+      .o_lane_valid (s3_l1_valid),
       .o_lane_served(s3_served),
       .o_lane_entry (s3_entry),
       .o_lane_bank  (s3_bank)
@@ -150,14 +175,24 @@ module txd_xpipe
       .o_mshr_full   (mshr_full)
   );
 
-  // Carry lane records into the response stage
+  // Carry lane records through arbitration and into the response stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s4_valid_r  <= '0;
-      s4_served_r <= '0;
+      s3_valid       <= '0;
+      s3_hot_r       <= '0;
+      s3_class_err_r <= '0;
+      s4_valid_r     <= '0;
+      s4_served_r    <= '0;
+      s4_hot_r       <= '0;
+      s4_class_err_r <= '0;
     end else begin
-      s4_valid_r  <= s3_valid;
-      s4_served_r <= s3_served;
+      s3_valid       <= s2_valid;
+      s3_hot_r       <= s2_hot;
+      s3_class_err_r <= s2_class_err;
+      s4_valid_r     <= s3_valid;
+      s4_served_r    <= s3_served;
+      s4_hot_r       <= s3_hot_r;
+      s4_class_err_r <= s3_class_err_r;
     end
   end
 
@@ -167,9 +202,20 @@ module txd_xpipe
   end
 
   // Route bank responses to lanes
+  // A class error completes without a read, and the write-back ends its thread.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      s4_outcome[l] = s4_served_r[l] ? s4_bank_outcome[s4_bank_r[l]] : STEP_LOST;
+      if (s4_class_err_r[l]) begin
+        s4_outcome[l] = STEP_HIT;
+        s4_word[l] = '0;
+      end else if (s4_hot_r[l]) begin
+        s4_outcome[l] = i_hot_served[l] ? STEP_HIT : STEP_LOST;
+        s4_word[l] = i_hot_word[l];
+      end else begin
+        s4_outcome[l] = s4_served_r[l] ? s4_bank_outcome[s4_bank_r[l]] : STEP_LOST;
+        s4_word[l] = s4_bank_word[s4_bank_r[l]];
+      end
+
       s4_park[l] = s4_valid_r[l] && (s4_outcome[l] == STEP_PARKED);
       s4_lost[l] = s4_valid_r[l] && (s4_outcome[l] == STEP_LOST);
       s4_park_id[l] = s4_bank_mshr[s4_bank_r[l]];
@@ -195,7 +241,8 @@ module txd_xpipe
       result_r[l] <= '{
           entry: s4_entry_r[l],
           outcome: s4_outcome[l],
-          word: s4_bank_word[s4_bank_r[l]]
+          class_err: s4_class_err_r[l],
+          word: s4_word[l]
       };
     end
   end
@@ -265,6 +312,20 @@ module txd_xpipe
     a_served_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_served_r[l] |-> s4_valid_r[l])
     else $error("txd_xpipe: lane %0d served without a request", l);
+
+    a_one_path :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s3_valid[l] |-> $onehot({s3_l1_valid[l], s3_hot_r[l], s3_class_err_r[l]}))
+    else $error("txd_xpipe: lane %0d step not on exactly one path", l);
+
+    a_hot_served_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hot_served[l] |-> s4_hot_r[l])
+    else $error("txd_xpipe: lane %0d served by the hot-row table without asking", l);
+
+    a_hot_never_parks :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s4_hot_r[l] || s4_class_err_r[l] |-> !s4_park[l])
+    else $error("txd_xpipe: lane %0d parked a hot-row or class-error step", l);
   end
 
   a_l2_req_stable :

@@ -8,12 +8,17 @@ module txd_xpipe_addr
     input  logic                        i_rst_n,
     input  logic       [ NUM_LANES-1:0] i_issue_valid,
     input  issue_t                      i_issue      [NUM_LANES],
+    input  hot_desc_t                   i_hot_desc   [NUM_VSLOTS][NUM_GROUPS],
     output logic       [ NUM_LANES-1:0] o_valid,
     output entry_t                      o_entry      [NUM_LANES],
     output line_addr_t                  o_line       [NUM_LANES],
     output logic       [WORD_SEL_W-1:0] o_word       [NUM_LANES],
     output logic                        o_slot       [NUM_LANES],
-    output bank_hash_t                  o_bank       [NUM_LANES]
+    output bank_hash_t                  o_bank       [NUM_LANES],
+    output logic       [ NUM_LANES-1:0] o_hot,
+    output class_t                      o_hot_bank   [NUM_LANES],
+    output hot_addr_t                   o_hot_addr   [NUM_LANES],
+    output logic       [ NUM_LANES-1:0] o_class_err
 );
 
   addr_t                       state_part[NUM_LANES];
@@ -28,6 +33,16 @@ module txd_xpipe_addr
   logic                        slot_r    [NUM_LANES];
   bank_hash_t                  bank_r    [NUM_LANES];
 
+  hot_desc_t                   desc      [NUM_LANES];
+  logic       [  HOT_ROWS-1:0] row_match [NUM_LANES];
+  hot_row_t                    row       [NUM_LANES];
+  logic       [ NUM_LANES-1:0] hot;
+  logic       [ NUM_LANES-1:0] class_err;
+  logic       [ NUM_LANES-1:0] hot_r;
+  class_t                      hot_bank_r[NUM_LANES];
+  hot_addr_t                   hot_addr_r[NUM_LANES];
+  logic       [ NUM_LANES-1:0] class_err_r;
+
   // Form the entry address and bank hash
   // The base is aligned to the table size, so the three fields are disjoint: the OR
   // needs no adder, and the hash of the line is the XOR of the hashes of its fields.
@@ -41,12 +56,33 @@ module txd_xpipe_addr
     end
   end
 
+  // Compare the state with the hot states of its group
+  // The lowest matching row wins, so a named state equal to the start state is harmless.
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      desc[l] = i_hot_desc[i_issue[l].svec.slot][i_issue[l].svec.group];
+      row[l] = '0;
+      for (int r = 0; r < HOT_ROWS; r++) begin
+        row_match[l][r] = desc[l].valid[r] && (desc[l].state[r] == i_issue[l].svec.state);
+      end
+      for (int r = HOT_ROWS - 1; r >= 0; r--) begin
+        if (row_match[l][r]) row[l] = hot_row_t'(r);
+      end
+      class_err[l] = class_beyond_row(i_issue[l].cls, i_issue[l].row_shift);
+      hot[l] = (row_match[l] != '0) && !class_err[l];
+    end
+  end
+
   // Register the lane requests
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      valid_r     <= '0;
+      hot_r       <= '0;
+      class_err_r <= '0;
     end else begin
-      valid_r <= i_issue_valid;
+      valid_r     <= i_issue_valid;
+      hot_r       <= i_issue_valid & hot;
+      class_err_r <= i_issue_valid & class_err;
     end
   end
 
@@ -57,6 +93,8 @@ module txd_xpipe_addr
       word_r[l]  <= entry_addr[l][LINE_OFFSET_W-1:2];
       slot_r[l]  <= i_issue[l].svec.slot;
       bank_r[l]  <= bank[l];
+      hot_bank_r[l] <= hot_bank(i_issue[l].cls, desc[l].key[row[l]]);
+      hot_addr_r[l] <= {i_issue[l].svec.slot, i_issue[l].svec.group, row[l]};
     end
   end
 
@@ -66,21 +104,33 @@ module txd_xpipe_addr
   assign o_word  = word_r;
   assign o_slot  = slot_r;
   assign o_bank  = bank_r;
+  assign o_hot = hot_r;
+  assign o_hot_bank = hot_bank_r;
+  assign o_hot_addr = hot_addr_r;
+  assign o_class_err = class_err_r;
 
 `ifndef SYNTHESIS
   // The field hashes must agree with the hash of the whole line
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_check
     a_bank_hash :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[l] |-> bank_r[l] == line_hash(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[l] && !class_err_r[l] |-> bank_r[l] == line_hash(
         line_r[l]
     ))
     else $error("txd_xpipe_addr: lane %0d bank hash disagrees with its line", l);
 
     a_fields_disjoint :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_issue_valid[l] |-> ((i_issue[l].table_base & (state_part[l] | class_part[l])) == '0)
-                          && ((state_part[l] & class_part[l]) == '0))
+        i_issue_valid[l] && !class_err[l]
+        |-> ((i_issue[l].table_base & (state_part[l] | class_part[l])) == '0)
+            && ((state_part[l] & class_part[l]) == '0))
     else $error("txd_xpipe_addr: lane %0d table base not aligned to its table", l);
+
+    a_hot_or_error :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hot_r[l] && class_err_r[l])
+                                                             && (hot_r[l] -> valid_r[l])
+                                                             && (class_err_r[l] -> valid_r[l]))
+    else $error("txd_xpipe_addr: lane %0d hot and in error, or flagged without a step", l);
   end
 `endif
 

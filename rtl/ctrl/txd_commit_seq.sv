@@ -31,19 +31,26 @@ module txd_commit_seq
 
     // Class RAM rows
     output logic      o_class_wr_valid,
-    output class_wr_t o_class_wr
+    output class_wr_t o_class_wr,
+
+    // Hot-row lines
+    output logic    o_hot_wr_valid,
+    output hot_wr_t o_hot_wr
 );
 
   localparam int MAP_LINES = 256 / LINE_BYTES;
   localparam int PART_W = $clog2(MAP_LINES);
   localparam int GROUP_CNT_W = GROUP_W + 1;
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int HOT_IDX_W = GROUP_W + HOT_ROW_W + ROW_PART_W;
+  localparam int HOT_CNT_W = HOT_IDX_W + 1;
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
     SEQ_CLEAR,
     SEQ_FETCH,
     SEQ_WRITE,
+    SEQ_HOT,
     SEQ_DRAIN,
     SEQ_FAIL
   } seq_state_e;
@@ -68,6 +75,18 @@ module txd_commit_seq
   line_addr_t                          req_line;
   logic                                resp_take;
 
+  logic       [         HOT_IDX_W-1:0] hot_idx_r;
+  logic                                hot_scanned_r;
+  logic       [         HOT_CNT_W-1:0] hot_issued_r;
+  logic       [         HOT_CNT_W-1:0] hot_answered_r;
+  logic                                hot_wr_valid_r;
+  hot_wr_t                             hot_wr_r;
+  logic                                hot_step;
+  logic                                hot_load;
+  logic                                hot_take;
+  line_addr_t                          hot_line;
+  logic                                hot_needed;
+
   class_t                              map_r         [NUM_GROUPS][LINE_BYTES];
   logic       [NUM_GROUPS*CLASS_W-1:0] row_classes;
 
@@ -88,7 +107,12 @@ module txd_commit_seq
       end
       SEQ_WRITE: begin
         if (byte_r == LINE_OFFSET_W'(LINE_BYTES - 1)) begin
-          state_nxt = (part_r == PART_W'(MAP_LINES - 1)) ? SEQ_DRAIN : SEQ_FETCH;
+          state_nxt = (part_r == PART_W'(MAP_LINES - 1)) ? SEQ_HOT : SEQ_FETCH;
+        end
+      end
+      SEQ_HOT: begin
+        if (hot_scanned_r && hot_answered_r == hot_issued_r) begin
+          state_nxt = read_err_r ? SEQ_FAIL : SEQ_DRAIN;
         end
       end
       // Keep the slot loading a few cycles past the last row, so rows that are
@@ -143,6 +167,7 @@ module txd_commit_seq
         issued_r   <= '0;
         answered_r <= '0;
         if (state_r == SEQ_IDLE) read_err_r <= 1'b0;
+        if (hot_take && i_l2_resp.err) read_err_r <= 1'b1;
       end else begin
         issued_r   <= issued_r + GROUP_CNT_W'(req_load);
         answered_r <= answered_r + GROUP_CNT_W'(resp_take);
@@ -151,8 +176,8 @@ module txd_commit_seq
     end
   end
 
-  assign req_load = state_r == SEQ_FETCH && issued_r != GROUP_CNT_W'(NUM_GROUPS) &&
-      (!req_valid_r || i_l2_req_ready);
+  assign req_load = (state_r == SEQ_FETCH && issued_r != GROUP_CNT_W'(NUM_GROUPS) &&
+      (!req_valid_r || i_l2_req_ready)) || hot_load;
   assign req_line = i_group_desc[slot_r][issued_r[GROUP_W-1:0]].class_map[ADDR_W-1:LINE_OFFSET_W]
       + line_addr_t'(part_r);
 
@@ -161,7 +186,12 @@ module txd_commit_seq
       req_valid_r <= 1'b0;
       req_r       <= '0;
     end else begin
-      if (req_load) begin
+      if (hot_load) begin
+        req_valid_r <= 1'b1;
+        req_r.line  <= hot_line;
+        req_r.slot  <= slot_r;
+        req_r.tag   <= req_tag_t'(hot_idx_r);
+      end else if (req_load) begin
         req_valid_r <= 1'b1;
         req_r.line  <= req_line;
         req_r.slot  <= slot_r;
@@ -176,8 +206,105 @@ module txd_commit_seq
   assign o_l2_req = req_r;
 
   // Every request of a part has a place, so responses are always taken
-  assign o_l2_resp_ready = (state_r == SEQ_FETCH);
-  assign resp_take = i_l2_resp_valid && o_l2_resp_ready;
+  assign o_l2_resp_ready = (state_r == SEQ_FETCH) || (state_r == SEQ_HOT);
+  assign resp_take = i_l2_resp_valid && (state_r == SEQ_FETCH);
+  assign hot_take = i_l2_resp_valid && (state_r == SEQ_HOT);
+
+  // Walk every (group, hot row, part) once and request the lines the slot uses
+  // A row has 2^row_shift entries, so it spans one line up to 16 entries and four at 64.
+  // A named row is loaded only when its valid bit is set.
+  function automatic logic row_used(input logic [HOT_ROWS-1:1] valid, input hot_row_t row);
+    logic used;
+    used = (row == '0);
+    for (int r = 1; r < HOT_ROWS; r++) begin
+      if (row == hot_row_t'(r)) used = valid[r];
+    end
+    return used;
+  endfunction
+
+  // Entry address of the first class of one part of a hot row
+  function automatic addr_t row_part_addr(input addr_t base, input logic [ROW_SHIFT_W-1:0] row_shift,
+                                          input state_t start_state,
+                                          input state_t [HOT_ROWS-1:1] hot_state,
+                                          input hot_row_t row, input logic [ROW_PART_W-1:0] part);
+    state_t st;
+    st = start_state;
+    for (int r = 1; r < HOT_ROWS; r++) begin
+      if (row == hot_row_t'(r)) st = hot_state[r];
+    end
+    return trans_addr(base, st, row_shift, class_t'({part, WORD_SEL_W'(0)}));
+  endfunction
+
+  // Only the hot-row fields of the descriptors are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  group_desc_t                         hot_gd;
+  hot_row_t                            hot_row;
+  logic       [        ROW_PART_W-1:0] hot_part;
+  group_desc_t                         resp_gd;
+  hot_row_t                            resp_row;
+  logic       [        ROW_PART_W-1:0] resp_part;
+  group_t                              resp_group;
+  addr_t                               resp_row_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign {hot_part, hot_row} = hot_idx_r[HOT_IDX_W-1:GROUP_W];
+  assign hot_gd = i_group_desc[slot_r][hot_idx_r[GROUP_W-1:0]];
+  assign hot_needed = row_used(hot_gd.hot_valid, hot_row)
+      && ((32'(hot_part) << WORD_SEL_W) < (32'd1 << hot_gd.row_shift));
+  assign hot_line = row_part_addr(hot_gd.table_base, hot_gd.row_shift, hot_gd.start_state,
+                                  hot_gd.hot_state, hot_row, hot_part)[ADDR_W-1:LINE_OFFSET_W];
+  assign hot_step = state_r == SEQ_HOT && !hot_scanned_r && (!req_valid_r || i_l2_req_ready);
+  assign hot_load = hot_step && hot_needed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hot_idx_r      <= '0;
+      hot_scanned_r  <= 1'b0;
+      hot_issued_r   <= '0;
+      hot_answered_r <= '0;
+    end else if (state_r != SEQ_HOT) begin
+      hot_idx_r      <= '0;
+      hot_scanned_r  <= 1'b0;
+      hot_issued_r   <= '0;
+      hot_answered_r <= '0;
+    end else begin
+      if (hot_step) begin
+        hot_idx_r <= hot_idx_r + 1'b1;
+        if (hot_idx_r == '1) hot_scanned_r <= 1'b1;
+      end
+      hot_issued_r   <= hot_issued_r + HOT_CNT_W'(hot_load);
+      hot_answered_r <= hot_answered_r + HOT_CNT_W'(hot_take);
+    end
+  end
+
+  // Send each answered line to every cluster with its row's key and word offset
+  assign {resp_part, resp_row, resp_group} = i_l2_resp.tag[HOT_IDX_W-1:0];
+  assign resp_gd = i_group_desc[slot_r][resp_group];
+  assign resp_row_addr = row_part_addr(resp_gd.table_base, resp_gd.row_shift, resp_gd.start_state,
+                                       resp_gd.hot_state, resp_row, '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hot_wr_valid_r <= 1'b0;
+    end else begin
+      hot_wr_valid_r <= hot_take && !i_l2_resp.err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hot_take) begin
+      hot_wr_r.slot        <= slot_r;
+      hot_wr_r.group       <= resp_group;
+      hot_wr_r.row         <= resp_row;
+      hot_wr_r.part        <= resp_part;
+      hot_wr_r.key         <= resp_gd.hot_key[resp_row];
+      hot_wr_r.word_offset <= resp_row_addr[LINE_OFFSET_W-1:2];
+      hot_wr_r.data        <= i_l2_resp.data;
+    end
+  end
+
+  assign o_hot_wr_valid = hot_wr_valid_r;
+  assign o_hot_wr = hot_wr_r;
 
   // Store a line of classes, then shift one byte out per row
   always_ff @(posedge i_clk) begin
@@ -218,12 +345,16 @@ module txd_commit_seq
   ))
   else $error("txd_commit_seq: L2 request changed before ready");
 
-  // Responses belong to the current part
+  // Responses belong to the current part or to the hot-row phase
   a_resp_part :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_l2_resp_valid |-> state_r == SEQ_FETCH &&
-      i_l2_resp.tag[GROUP_W+:PART_W] == part_r)
+      i_l2_resp_valid |-> (state_r == SEQ_FETCH && i_l2_resp.tag[GROUP_W+:PART_W] == part_r)
+                       || state_r == SEQ_HOT)
   else $error("txd_commit_seq: L2 response outside its part");
+  a_hot_answer_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hot_answered_r <= hot_issued_r)
+  else $error("txd_commit_seq: more hot-row responses than requests");
   a_answer_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       answered_r <= issued_r && issued_r <= GROUP_CNT_W'(NUM_GROUPS))

@@ -71,6 +71,10 @@ module txd_ctrl
     output logic      o_class_wr_valid,
     output class_wr_t o_class_wr,
 
+    // Hot-row lines
+    output logic    o_hot_wr_valid,
+    output hot_wr_t o_hot_wr,
+
     // Version counts and retirement
     input  vcount_t i_vcount,
     input  logic    i_seg_released,
@@ -270,7 +274,9 @@ module txd_ctrl
       .o_l2_resp_ready  (o_l2_resp_ready),
       .i_l2_resp        (i_l2_resp),
       .o_class_wr_valid (o_class_wr_valid),
-      .o_class_wr       (o_class_wr)
+      .o_class_wr       (o_class_wr),
+      .o_hot_wr_valid   (o_hot_wr_valid),
+      .o_hot_wr         (o_hot_wr)
   );
 
   txd_version_mgr u_version_mgr (
@@ -370,7 +376,7 @@ module txd_ctrl
   logic ports_closed;
   assign ports_closed = !o_s_axil_awready && !o_s_axil_wready && !o_s_axil_arready &&
       !o_s_axil_bvalid && !o_s_axil_rvalid && !o_l2_req_valid && !o_l2_resp_ready &&
-      !o_class_wr_valid && !o_ctx_clear_start && !o_l1_clear && !o_l2_sweep && !o_irq &&
+      !o_class_wr_valid && !o_hot_wr_valid && !o_ctx_clear_start && !o_l1_clear && !o_l2_sweep && !o_irq &&
       !o_input_open && !o_active_valid;
   a_reset_closed :
   assert property (@(posedge i_clk) (!i_rst_n) [* 2] |-> ports_closed)
@@ -392,6 +398,11 @@ module txd_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_class_wr_valid |-> (o_class_wr.slot ? slot_state[1] : slot_state[0]) == SLOT_LOADING)
   else $error("txd_ctrl: class RAM written for a slot that is not loading");
+
+  a_hot_wr_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hot_wr_valid |-> (o_hot_wr.slot ? slot_state[1] : slot_state[0]) == SLOT_LOADING)
+  else $error("txd_ctrl: hot rows written for a slot that is not loading");
 `endif
 
 endmodule

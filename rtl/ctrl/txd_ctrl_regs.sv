@@ -93,7 +93,7 @@ module txd_ctrl_regs
     reg_addr_t            word;
     logic                 slot;
     logic [GROUP_W-1:0]   group;
-    logic [4:0]           field;
+    logic [5:0]           field;
     logic [PROFILE_W-1:0] profile;
   } decode_t;
 
@@ -103,7 +103,7 @@ module txd_ctrl_regs
     d.word = {addr[AW-1:2], 2'b00};
     d.slot = 1'b0;
     d.group = addr[GROUP_SLOT_LSB-1:GROUP_LSB];
-    d.field = addr[GROUP_LSB-1:0] & 5'h1C;
+    d.field = addr[GROUP_LSB-1:0] & 6'h3C;
     d.profile = addr[PROFILE_SLOT_LSB-1:2];
     d.area = AREA_NONE;
     if (addr[AW-1:BLOCK_REGION_W] == '0) begin
@@ -135,10 +135,21 @@ module txd_ctrl_regs
   endfunction
 
   // Register image of a group descriptor field
-  function automatic reg_word_t group_image(input group_desc_t gd, input logic [4:0] field);
+  function automatic reg_word_t group_image(input group_desc_t gd, input logic [5:0] field);
     reg_word_t word;
     word = '0;
+    for (int r = 1; r < HOT_ROWS; r++) begin
+      if (32'(field) == GD_HOT_STATE + 4 * (r - 1)) begin
+        word[STATE_W-1:0] = gd.hot_state[r];
+        word[HOT_STATE_VALID] = gd.hot_valid[r];
+      end
+    end
     case (32'(field))
+      GD_HOT_KEY: begin
+        for (int r = 0; r < HOT_ROWS; r++) begin
+          word[HOT_KEY_STRIDE*r+:CLASS_W] = gd.hot_key[r];
+        end
+      end
       GD_TBL_BASE_LO: word = gd.table_base[31:0];
       GD_TBL_BASE_HI: word[ADDR_W-33:0] = gd.table_base[ADDR_W-1:32];
       GD_TBL_CFG: begin
@@ -151,9 +162,16 @@ module txd_ctrl_regs
       GD_CLASS_MAP_HI: word[ADDR_W-33:0] = gd.class_map[ADDR_W-1:32];
       GD_MATCH_BASE_LO: word = gd.match_base[31:0];
       GD_MATCH_BASE_HI: word[ADDR_W-33:0] = gd.match_base[ADDR_W-1:32];
-      default: word = '0;
+      default: ;
     endcase
     return word;
+  endfunction
+
+  // Reset key of a hot row
+  // Keys within a slot are even in slot 0 and odd in slot 1, and differ by at least two,
+  // so classes 0 and 1 of every row of one slot land in different banks.
+  function automatic class_t hot_key_reset(input int slot, input int group, input int row);
+    return class_t'(2 * (HOT_ROWS * group + row) + slot);
   endfunction
 
   function automatic reg_word_t profile_image(input profile_t prof);
@@ -303,6 +321,9 @@ module txd_ctrl_regs
       for (int s = 0; s < NUM_VSLOTS; s++) begin
         for (int g = 0; g < NUM_GROUPS; g++) begin
           group_r[s][g] <= '0;
+          for (int r = 0; r < HOT_ROWS; r++) begin
+            group_r[s][g].hot_key[r] <= hot_key_reset(s, g, r);
+          end
         end
       end
     end else if (i_wr_valid && wr_ok && wr_dec.area == AREA_GROUP) begin
@@ -340,8 +361,23 @@ module txd_ctrl_regs
               GD_MATCH_BASE_HI: begin
                 if (i_wr_strb[0]) group_r[s][g].match_base[ADDR_W-1:32] <= i_wr_data[7:0];
               end
+              GD_HOT_KEY: begin
+                for (int r = 0; r < HOT_ROWS; r++) begin
+                  if (i_wr_strb[r]) begin
+                    group_r[s][g].hot_key[r] <= i_wr_data[HOT_KEY_STRIDE*r+:CLASS_W];
+                  end
+                end
+              end
               default: ;
             endcase
+            for (int r = 1; r < HOT_ROWS; r++) begin
+              if (32'(wr_dec.field) == GD_HOT_STATE + 4 * (r - 1)) begin
+                if (i_wr_strb[0]) group_r[s][g].hot_state[r][7:0] <= i_wr_data[7:0];
+                if (i_wr_strb[1]) group_r[s][g].hot_state[r][15:8] <= i_wr_data[15:8];
+                if (i_wr_strb[2]) group_r[s][g].hot_state[r][23:16] <= i_wr_data[23:16];
+                if (i_wr_strb[3]) group_r[s][g].hot_valid[r] <= i_wr_data[HOT_STATE_VALID];
+              end
+            end
           end
         end
       end

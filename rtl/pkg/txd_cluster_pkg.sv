@@ -24,8 +24,16 @@ package txd_cluster_pkg;
   typedef struct packed {
     entry_t        entry;
     step_outcome_e outcome;
+    logic          class_err;
     word_t         word;
   } result_t;
+
+  // Hot states and bank keys of one (slot, group); row 0 is the start row
+  typedef struct packed {
+    state_t [HOT_ROWS-1:0] state;
+    logic [HOT_ROWS-1:0]   valid;
+    class_t [HOT_ROWS-1:0] key;
+  } hot_desc_t;
 
   // Parked step completed by a fill
   typedef struct packed {

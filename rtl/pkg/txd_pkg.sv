@@ -56,6 +56,15 @@ package txd_pkg;
   localparam int L1_MSHRS = 32;
   localparam int L1_MSHR_W = 5;
 
+  // Hot rows: the start row and HOT_ROWS - 1 named rows per group and slot
+  localparam int HOT_ROWS = 2;
+  localparam int HOT_ROW_W = $clog2(HOT_ROWS);
+  localparam int HOT_BANKS = NUM_CLASSES;
+  localparam int HOT_ADDR_W = 1 + GROUP_W + HOT_ROW_W;
+  localparam int HOT_DEPTH = 1 << HOT_ADDR_W;
+  localparam int ROW_PARTS = NUM_CLASSES / LINE_WORDS;
+  localparam int ROW_PART_W = $clog2(ROW_PARTS);
+
   localparam int L2_BANKS = 8;
   localparam int L2_BANK_W = 3;
   localparam int L2_BANK_BYTES = `TXD_L2_BANK_KIB * 1024;
@@ -132,6 +141,8 @@ package txd_pkg;
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [L1_BANK_W-1:0] bank_hash_t;
   typedef logic [REQ_TAG_W-1:0] req_tag_t;
+  typedef logic [HOT_ROW_W-1:0] hot_row_t;
+  typedef logic [HOT_ADDR_W-1:0] hot_addr_t;
 
   // Global thread identity
   typedef struct packed {
@@ -180,6 +191,9 @@ package txd_pkg;
     addr_t                   class_map;
     addr_t                   match_base;
     bank_hash_t              base_hash;
+    state_t [HOT_ROWS-1:1]   hot_state;
+    logic [HOT_ROWS-1:1]     hot_valid;
+    class_t [HOT_ROWS-1:0]   hot_key;
   } group_desc_t;
 
   // Profile table entry
@@ -427,6 +441,17 @@ package txd_pkg;
     logic [NUM_GROUPS*CLASS_W-1:0]   classes;
   } class_wr_t;
 
+  // Hot-row line write, commit sequencer to every cluster
+  typedef struct packed {
+    logic                   slot;
+    group_t                 group;
+    hot_row_t               row;
+    logic [ROW_PART_W-1:0]  part;
+    class_t                 key;
+    logic [WORD_SEL_W-1:0]  word_offset;
+    line_t                  data;
+  } hot_wr_t;
+
   // Version accounting pulses, context manager and egress to control
   typedef struct packed {
     logic bind_valid;
@@ -482,6 +507,17 @@ package txd_pkg;
     state_part = addr_t'(state) << (row_shift + 2);
     class_part = addr_t'(cls) << 2;
     return base | state_part | class_part;
+  endfunction
+
+  // Hot-row bank of a class
+  function automatic class_t hot_bank(input class_t cls, input class_t key);
+    return cls ^ key;
+  endfunction
+
+  // Whether a class lies beyond the padded row of its group
+  function automatic logic class_beyond_row(input class_t cls,
+                                            input logic [ROW_SHIFT_W-1:0] row_shift);
+    return (cls >> row_shift) != '0;
   endfunction
 
   // Payload buffer bank of a row

@@ -57,10 +57,10 @@ package txd_regs_pkg;
   localparam reg_addr_t REG_EXT_BASE = 16'h0200;
   localparam int EXT_REGION_W = 8;
 
-  // Per-slot group descriptors: base + slot * 0x200 + group * 0x20
+  // Per-slot group descriptors: base + slot * 0x400 + group * 0x40
   localparam reg_addr_t REG_GROUP_BASE = 16'h1000;
-  localparam int GROUP_SLOT_STRIDE = 'h200;
-  localparam int GROUP_STRIDE = 'h20;
+  localparam int GROUP_SLOT_STRIDE = 'h400;
+  localparam int GROUP_STRIDE = 'h40;
   localparam int GD_TBL_BASE_LO = 'h00;
   localparam int GD_TBL_BASE_HI = 'h04;
   localparam int GD_TBL_CFG = 'h08;
@@ -69,6 +69,12 @@ package txd_regs_pkg;
   localparam int GD_CLASS_MAP_HI = 'h14;
   localparam int GD_MATCH_BASE_LO = 'h18;
   localparam int GD_MATCH_BASE_HI = 'h1C;
+  localparam int GD_HOT_KEY = 'h20;
+  localparam int GD_HOT_STATE = 'h24;
+
+  // Hot-row fields: key of row r at bit 8r of HOT_KEY, valid bit of a named state
+  localparam int HOT_KEY_STRIDE = 8;
+  localparam int HOT_STATE_VALID = 31;
 
   // Per-slot profile table: base + slot * 0x100 + profile * 4
   localparam reg_addr_t REG_PROFILE_BASE = 16'h2000;

@@ -121,6 +121,8 @@ module txd_core
   logic ctx_clear_done;
   logic class_wr_valid;
   class_wr_t class_wr;
+  logic hot_wr_valid;
+  hot_wr_t hot_wr;
   logic l1_clear;
   logic l1_clear_slot;
   logic l2_sweep;
@@ -381,6 +383,9 @@ module txd_core
         .i_l2_resp       (l2_resp[c]),
         .i_class_wr_valid(class_wr_valid),
         .i_class_wr      (class_wr),
+        .i_hot_wr_valid  (hot_wr_valid),
+        .i_hot_wr        (hot_wr),
+        .i_group_desc    (group_desc),
         .i_l1_clear      (l1_clear),
         .i_l1_clear_slot (l1_clear_slot),
         .i_warp_threshold(warp_threshold),
@@ -579,6 +584,8 @@ module txd_core
       .i_l2_resp           (l2_resp[L2_PORT_CTRL]),
       .o_class_wr_valid    (class_wr_valid),
       .o_class_wr          (class_wr),
+      .o_hot_wr_valid      (hot_wr_valid),
+      .o_hot_wr            (hot_wr),
       .i_vcount            (vcount),
       .i_seg_released      (i_seg_released),
       .i_seg_released_slot (i_seg_released_slot),

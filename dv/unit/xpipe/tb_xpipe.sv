@@ -41,6 +41,18 @@ module tb_xpipe;
   logic     [      7:0] stat_misses;
   logic                 stat_mshr_full;
 
+  // No hot rows here: every step goes to the L1
+  hot_desc_t            hot_desc       [NUM_VSLOTS] [NUM_GROUPS];
+  logic     [LANES-1:0] hot_valid;
+  class_t               hot_bank       [LANES];
+  hot_addr_t            hot_addr       [LANES];
+  word_t                hot_word       [LANES];
+
+  initial begin
+    foreach (hot_desc[s, g]) hot_desc[s][g] = '0;
+    foreach (hot_word[l]) hot_word[l] = '0;
+  end
+
   txd_xpipe #(
       .CLUSTER_ID(0)
   ) u_dut (
@@ -48,6 +60,12 @@ module tb_xpipe;
       .i_rst_n         (rst_n),
       .i_issue_valid   (issue_valid),
       .i_issue         (issue),
+      .i_hot_desc      (hot_desc),
+      .o_hot_valid     (hot_valid),
+      .o_hot_bank      (hot_bank),
+      .o_hot_addr      (hot_addr),
+      .i_hot_served    ('0),
+      .i_hot_word      (hot_word),
       .o_result_valid  (result_valid),
       .o_result        (result),
       .o_wake_valid    (wake_valid),
