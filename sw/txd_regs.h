@@ -56,8 +56,8 @@
 #define TXD_NUM_SLOTS           2u
 #define TXD_NUM_GROUPS          16u
 #define TXD_REG_GROUP_BASE      0x1000u
-#define TXD_GROUP_SLOT_STRIDE   0x200u
-#define TXD_GROUP_STRIDE        0x20u
+#define TXD_GROUP_SLOT_STRIDE   0x400u
+#define TXD_GROUP_STRIDE        0x40u
 #define TXD_REG_GROUP(slot, group) \
   (TXD_REG_GROUP_BASE + TXD_GROUP_SLOT_STRIDE * (unsigned)(slot) + \
    TXD_GROUP_STRIDE * (unsigned)(group))
@@ -69,6 +69,16 @@
 #define TXD_GD_CLASS_MAP_HI     0x14u
 #define TXD_GD_MATCH_BASE_LO    0x18u
 #define TXD_GD_MATCH_BASE_HI    0x1Cu
+#define TXD_GD_HOT_KEY          0x20u
+#define TXD_GD_HOT_STATE        0x24u
+
+/* HOT_KEY and HOT_STATE fields */
+#define TXD_HOT_KEY_MASK        0x3Fu
+#define TXD_HOT_KEY_SHIFT(row)  (8u * (unsigned)(row))
+#define TXD_HOT_KEY_RESET(slot, group, row) \
+  (4u * (unsigned)(group) + 2u * (unsigned)(row) + (unsigned)(slot))
+#define TXD_HOT_STATE_MASK      0x00FFFFFFu
+#define TXD_HOT_STATE_VALID     (1u << 31)
 
 /* Profile table of a slot */
 #define TXD_NUM_PROFILES        64u
