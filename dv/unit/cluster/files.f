@@ -1,6 +1,7 @@
 +define+TXD_NUM_CLUSTERS=1
 +incdir+rtl/pkg
 rtl/pkg/txd_pkg.sv
+rtl/pkg/txd_regs_pkg.sv
 rtl/pkg/txd_cluster_pkg.sv
 rtl/lib/txd_fifo.sv
 rtl/lib/txd_pipe_reg.sv
@@ -14,6 +15,8 @@ rtl/cluster/txd_l1.sv
 rtl/cluster/txd_mshr_lane.sv
 rtl/cluster/txd_mshr.sv
 rtl/cluster/txd_xpipe.sv
+rtl/cluster/txd_hot_arb.sv
+rtl/cluster/txd_hot_table.sv
 rtl/cluster/txd_lane_queue.sv
 rtl/cluster/txd_opcoll.sv
 rtl/cluster/txd_writeback.sv
@@ -21,8 +24,10 @@ rtl/cluster/txd_warp_sched.sv
 rtl/cluster/txd_win_fetch.sv
 rtl/cluster/txd_accept_out.sv
 rtl/cluster/txd_cluster.sv
+rtl/ctrl/txd_commit_seq.sv
 formal/txd_mshr_props.sv
 formal/txd_xpipe_addr_props.sv
 formal/txd_lane_queue_props.sv
 formal/txd_warp_sched_props.sv
+formal/txd_hot_arb_props.sv
 dv/unit/cluster/tb_cluster.sv

@@ -3,11 +3,13 @@
 module tb_cluster;
   import txd_pkg::*;
   import txd_cluster_pkg::*;
+  import txd_regs_pkg::*;
 
   localparam int PB_LATENCY = 3;
   localparam int READY_WAIT_BOUND = 4096;
   localparam int USED_GROUPS = 4;
-  localparam int CLASS_ROWS = 256;
+  localparam addr_t CLASS_MAP_BASE = addr_t'(40'hF0_0000_0000);
+  localparam int IMAGE_GROUPS = NUM_GROUPS;
 
   // Expected record of a thread
   typedef struct {
@@ -38,6 +40,11 @@ module tb_cluster;
     bit             counted_free;
   endclass
 
+  typedef struct {
+    l2_req_t req;
+    longint  due;
+  } l2_item_t;
+
   // Settings
   int     cycle_limit;
   int     thread_total;
@@ -56,7 +63,12 @@ module tb_cluster;
   int     state_bits_max;
   int     state_bits_min;
   int     row_shift_min;
+  int     row_shift_max;
   int     reset_at;
+  int     class_err_pct;
+  int     start_pct;
+  string  hot_keys;
+  string  case_dir;
   string  scenario;
 
   // Clock and reset
@@ -92,6 +104,9 @@ module tb_cluster;
   l2_resp_t              l2_resp;
   logic                  class_wr_valid;
   class_wr_t             class_wr;
+  logic                  hot_wr_valid;
+  hot_wr_t               hot_wr;
+  group_desc_t           group_desc     [NUM_VSLOTS] [NUM_GROUPS];
   logic           [ 5:0] warp_threshold;
   logic           [15:0] oldest_bound;
   cluster_stats_t        stats;
@@ -123,6 +138,9 @@ module tb_cluster;
       .i_l2_resp       (l2_resp),
       .i_class_wr_valid(class_wr_valid),
       .i_class_wr      (class_wr),
+      .i_hot_wr_valid  (hot_wr_valid),
+      .i_hot_wr        (hot_wr),
+      .i_group_desc    (group_desc),
       .i_l1_clear      (1'b0),
       .i_l1_clear_slot (1'b0),
       .i_warp_threshold(warp_threshold),
@@ -130,9 +148,59 @@ module tb_cluster;
       .o_stats         (stats)
   );
 
+  // Commit sequencer: loads the class maps and hot rows from its own line port
+  logic     commit_start;
+  logic     commit_slot;
+  logic     commit_busy;
+  logic     commit_done;
+  logic     commit_fail;
+  logic     ctx_clear_start;
+  logic     ctx_clear_done;
+  logic     ctx_clear_busy;
+  logic     cs_req_valid;
+  logic     cs_req_ready;
+  l2_req_t  cs_req;
+  logic     cs_resp_valid;
+  logic     cs_resp_ready;
+  l2_resp_t cs_resp;
+
+  txd_commit_seq u_commit (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_start          (commit_start),
+      .i_slot           (commit_slot),
+      .i_group_desc     (group_desc),
+      .o_busy           (commit_busy),
+      .o_done           (commit_done),
+      .o_fail           (commit_fail),
+      .o_ctx_clear_start(ctx_clear_start),
+      .i_ctx_clear_done (ctx_clear_done),
+      .o_ctx_clear_busy (ctx_clear_busy),
+      .o_l2_req_valid   (cs_req_valid),
+      .i_l2_req_ready   (cs_req_ready),
+      .o_l2_req         (cs_req),
+      .i_l2_resp_valid  (cs_resp_valid),
+      .o_l2_resp_ready  (cs_resp_ready),
+      .i_l2_resp        (cs_resp),
+      .o_class_wr_valid (class_wr_valid),
+      .o_class_wr       (class_wr),
+      .o_hot_wr_valid   (hot_wr_valid),
+      .o_hot_wr         (hot_wr)
+  );
+
   // Table model
-  int unsigned state_bits[NUM_VSLOTS][USED_GROUPS];
-  int unsigned row_shift [NUM_VSLOTS][USED_GROUPS];
+  int unsigned state_bits [NUM_VSLOTS][NUM_GROUPS];
+  int unsigned row_shift  [NUM_VSLOTS][NUM_GROUPS];
+  int unsigned start_state[NUM_VSLOTS][NUM_GROUPS];
+  int unsigned hot_state  [NUM_VSLOTS][NUM_GROUPS];
+  bit          hot_valid  [NUM_VSLOTS][NUM_GROUPS];
+  int unsigned hot_key    [NUM_VSLOTS][NUM_GROUPS][HOT_ROWS];
+
+  // Tables built from regexes, slot 0 only
+  bit          case_mode;
+  logic [511:0] image     [longint];
+  addr_t       case_base  [NUM_GROUPS];
+  addr_t       case_map   [NUM_GROUPS];
 
   function automatic logic [63:0] mix(input logic [63:0] x);
     logic [63:0] z;
@@ -143,13 +211,52 @@ module tb_cluster;
   endfunction
 
   function automatic addr_t table_base(input int slot, input int group);
+    if (case_mode) return case_base[group];
     return addr_t'(slot * NUM_GROUPS + group + 1) << 24;
   endfunction
 
+  function automatic addr_t class_map_addr(input int slot, input int group);
+    if (case_mode) return case_map[group];
+    return CLASS_MAP_BASE | (addr_t'(slot * NUM_GROUPS + group) << 8);
+  endfunction
+
+  // One line as the commit sequencer reads it
+  function automatic line_t commit_line(input line_addr_t line);
+    line_t data;
+    addr_t addr;
+    addr = addr_t'(line) << 6;
+    if (case_mode) return image.exists(longint'(line)) ? image[longint'(line)] : '0;
+    if (addr >= CLASS_MAP_BASE) begin
+      int index;
+      index = int'((addr - CLASS_MAP_BASE) >> 8);
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        data[8*b+:8] = 8'(class_of(index / NUM_GROUPS, index % NUM_GROUPS, int'(addr[7:0]) + b));
+      end
+      return data;
+    end
+    for (int w = 0; w < LINE_WORDS; w++) data[WORD_W*w+:WORD_W] = word_at(addr | addr_t'(4 * w));
+    return data;
+  endfunction
+
+  function automatic byte unsigned image_byte(input addr_t addr);
+    logic [511:0] line;
+    line = image.exists(longint'(addr >> 6)) ? image[longint'(addr >> 6)] : '0;
+    return line[8*addr[5:0]+:8];
+  endfunction
+
+  // Class of a byte; a few classes lie beyond the row when class errors are asked for
   function automatic int unsigned class_of(input int slot, input int group, input int b);
     logic [63:0] h;
+    if (case_mode) return image_byte(case_map[group] + addr_t'(b)) & 8'h3F;
     h = mix({32'hC1A5, 8'(slot), 8'(group), 8'(b), 8'h0});
+    if (row_shift[slot][group] < CLASS_W && int'(h[47:40]) % 100 < class_err_pct) begin
+      return (int'(h[5:0]) | (1 << row_shift[slot][group])) & (NUM_CLASSES - 1);
+    end
     return int'(h[5:0]) & ((1 << row_shift[slot][group]) - 1);
+  endfunction
+
+  function automatic bit is_hot_state(input int slot, input int group, input int unsigned state);
+    return state == start_state[slot][group] || (hot_valid[slot][group] && state == hot_state[slot][group]);
   endfunction
 
   // Return the transition word stored at a table address
@@ -159,12 +266,17 @@ module tb_cluster;
     int    group;
     logic [63:0] h;
     trans_t t;
+    if (case_mode) begin
+      logic [511:0] line;
+      line = image.exists(longint'(addr >> 6)) ? image[longint'(addr >> 6)] : '0;
+      return line[32*addr[5:2]+:32];
+    end
     index = int'(addr >> 24) - 1;
     slot = index / NUM_GROUPS;
     group = index % NUM_GROUPS;
     h = mix({24'h0, addr});
     t = '0;
-    if (slot < NUM_VSLOTS && group < USED_GROUPS) begin
+    if (slot < NUM_VSLOTS && group < NUM_GROUPS) begin
       t.next_state = state_t'(h[23:0] & ((64'd1 << state_bits[slot][group]) - 1));
       if (terr_pct > 0 && int'(h[47:40]) % 100 < terr_pct) begin
         t.next_state = t.next_state | (state_t'(1) << state_bits[slot][group]);
@@ -228,7 +340,7 @@ module tb_cluster;
   // Build a thread and its expected records
   function automatic thread_c make_thread(input int lane, input int slot, input int group,
                                           input int start_state, input int len,
-                                          input thread_c copy_of);
+                                          input thread_c copy_of, input byte unsigned payload[$]);
     thread_c t;
     int npages;
     int unsigned state;
@@ -241,7 +353,11 @@ module tb_cluster;
       p = free_pages.pop_front();
       t.pages.push_back(p);
       for (int b = 0; b < PAGE_BYTES; b++) begin
-        page_mem[p][b] = (copy_of != null) ? page_mem[copy_of.pages[i]][b] : 8'($urandom);
+        if (payload.size() > 0) begin
+          page_mem[p][b] = (i * PAGE_BYTES + b < len) ? payload[i*PAGE_BYTES+b] : 8'h0;
+        end else begin
+          page_mem[p][b] = (copy_of != null) ? page_mem[copy_of.pages[i]][b] : 8'($urandom);
+        end
       end
     end
     for (int i = 0; i < npages; i++) begin
@@ -285,7 +401,14 @@ module tb_cluster;
       addr = t.rec.table_base | (addr_t'(state) << (row_shift[slot][group] + 2)) | (addr_t'(cls) << 2);
       e = '{default: 0};
       e.seg_offset = k + 1;
-      if (line_error(1'(slot), addr[ADDR_W-1:LINE_OFFSET_W])) begin
+      if ((cls >> row_shift[slot][group]) != 0) begin
+        e.last = 1;
+        e.err  = 1;
+        t.exp.push_back(e);
+        break;
+      end
+      // A hot-row step reads the row loaded at commit, never the line port
+      if (!is_hot_state(slot, group, state) && line_error(1'(slot), addr[ADDR_W-1:LINE_OFFSET_W])) begin
         e.last = 1;
         e.err = 1;
         e.fill_err = 1;
@@ -330,16 +453,33 @@ module tb_cluster;
     if (!$value$plusargs("state_bits_max=%d", state_bits_max)) state_bits_max = 6;
     if (!$value$plusargs("state_bits_min=%d", state_bits_min)) state_bits_min = 2;
     if (!$value$plusargs("row_shift_min=%d", row_shift_min)) row_shift_min = 2;
+    if (!$value$plusargs("row_shift_max=%d", row_shift_max)) row_shift_max = MAX_ROW_SHIFT;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("measure_from=%d", measure_from)) measure_from = 0;
     if (!$value$plusargs("measure_to=%d", measure_to)) measure_to = 64'h7FFF_FFFF_FFFF;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    if (!$value$plusargs("class_err_pct=%d", class_err_pct)) class_err_pct = 0;
+    if (!$value$plusargs("start_pct=%d", start_pct)) start_pct = 25;
+    if (!$value$plusargs("hot_keys=%s", hot_keys)) hot_keys = "reset";
+    case_mode = $value$plusargs("case_dir=%s", case_dir);
     for (int s = 0; s < NUM_VSLOTS; s++) begin
-      for (int g = 0; g < USED_GROUPS; g++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
         state_bits[s][g] = $urandom_range(state_bits_max, state_bits_min);
-        row_shift[s][g]  = $urandom_range(MAX_ROW_SHIFT, row_shift_min);
+        row_shift[s][g]  = (g < USED_GROUPS) ? $urandom_range(row_shift_max, row_shift_min) : MAX_ROW_SHIFT;
+        start_state[s][g] = $urandom_range((1 << state_bits[s][g]) - 1);
+        hot_state[s][g] = $urandom_range((1 << state_bits[s][g]) - 1);
+        hot_valid[s][g] = $urandom_range(3) != 0;
+        for (int r = 0; r < HOT_ROWS; r++) begin
+          case (hot_keys)
+            "same":   hot_key[s][g][r] = 0;
+            "random": hot_key[s][g][r] = $urandom_range(NUM_CLASSES - 1);
+            default:  hot_key[s][g][r] = 2 * (HOT_ROWS * g + r) + s;
+          endcase
+        end
       end
     end
+    if (case_mode) load_case();
+    set_descriptors();
     warp_threshold = 6'(threshold);
     oldest_bound   = 16'(oldest);
     $display(
@@ -361,24 +501,209 @@ module tb_cluster;
     shared_out = 0;
   endtask
 
-  // Load the class RAMs through the broadcast port
-  task automatic load_classes();
+  // Group descriptors as the control unit exports them
+  function automatic void set_descriptors();
     for (int s = 0; s < NUM_VSLOTS; s++) begin
-      for (int r = 0; r < CLASS_ROWS; r++) begin
-        class_wr_t w;
-        w = '0;
-        w.slot = 1'(s);
-        w.row = 8'(r);
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          w.classes[CLASS_W*g+:CLASS_W] = (g < USED_GROUPS) ? CLASS_W'(class_of(s, g, r)) :
-              CLASS_W'($urandom);
-        end
-        class_wr <= w;
-        class_wr_valid <= 1'b1;
-        @(posedge clk);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_desc_t d;
+        d = '0;
+        d.table_base = table_base(s, g);
+        d.state_bits = STATE_BITS_W'(state_bits[s][g]);
+        d.row_shift = ROW_SHIFT_W'(row_shift[s][g]);
+        d.start_state = state_t'(start_state[s][g]);
+        d.class_map = class_map_addr(s, g);
+        d.base_hash = line_hash(d.table_base[ADDR_W-1:LINE_OFFSET_W]);
+        d.hot_state[1] = state_t'(hot_state[s][g]);
+        d.hot_valid[1] = hot_valid[s][g];
+        for (int r = 0; r < HOT_ROWS; r++) d.hot_key[r] = class_t'(hot_key[s][g][r]);
+        group_desc[s][g] = d;
       end
     end
-    class_wr_valid <= 1'b0;
+  endfunction
+
+  // Load a slot through the commit sequencer
+  task automatic commit(input int slot, output bit ok);
+    commit_slot  <= 1'(slot);
+    commit_start <= 1'b1;
+    @(posedge clk);
+    commit_start <= 1'b0;
+    do @(posedge clk); while (!commit_done && !commit_fail);
+    ok = commit_done;
+    $display("tb_cluster: commit of slot %0d %s at cycle %0d", slot, ok ? "done" : "failed", cycle);
+  endtask
+
+  // Context clear answer
+  always @(posedge clk) begin
+    if (!rst_n) ctx_clear_done <= 1'b0;
+    else ctx_clear_done <= ctx_clear_start;
+  end
+
+  // Line port of the commit sequencer, with one armed read error
+  bit         cs_err_armed;
+  line_addr_t cs_err_line;
+  int         cs_errors_sent;
+  l2_item_t   cs_pending[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cs_pending.delete();
+      cs_req_ready  <= 1'b0;
+      cs_resp_valid <= 1'b0;
+    end else begin
+      if (cs_req_valid && cs_req_ready) begin
+        l2_item_t it;
+        it.req = cs_req;
+        it.due = cycle + $urandom_range(30, 4);
+        cs_pending.push_back(it);
+      end
+      cs_resp_valid <= 1'b0;
+      if (cs_resp_ready || !cs_resp_valid) begin
+        int pick;
+        pick = -1;
+        foreach (cs_pending[i]) if (pick < 0 && cs_pending[i].due <= cycle) pick = i;
+        if (pick >= 0) begin
+          l2_resp_t r;
+          r.tag  = cs_pending[pick].req.tag;
+          r.data = commit_line(cs_pending[pick].req.line);
+          r.err  = cs_err_armed && cs_pending[pick].req.line == cs_err_line;
+          if (r.err) cs_errors_sent++;
+          cs_resp       <= r;
+          cs_resp_valid <= 1'b1;
+          cs_pending.delete(pick);
+        end
+      end
+      cs_req_ready <= $urandom_range(99) < 80;
+    end
+  end
+
+  // Case tables: memory image, slot 0 registers and traffic
+  typedef struct {
+    int           group;
+    int unsigned  state;
+    byte unsigned payload[$];
+  } job_t;
+  job_t jobs[$];
+
+  task automatic load_case();
+    int fd;
+    string text;
+    longint unsigned line;
+    logic [511:0] data;
+    int unsigned addr;
+    int unsigned value;
+    int unsigned profile[NUM_PROFILES];
+    int unsigned flow_state[longint][MAX_FLOW_GROUPS];
+    longint unsigned visits[NUM_GROUPS][int unsigned];
+    int segments;
+
+    fd = $fopen({case_dir, "/mem.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_cluster: cannot open %s/mem.txt", case_dir);
+    while ($fgets(text, fd)) begin
+      if ($sscanf(text, "%h %h", line, data) == 2) image[longint'(line)] = data;
+    end
+    $fclose(fd);
+
+    foreach (profile[i]) profile[i] = 0;
+    fd = $fopen({case_dir, "/regs.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_cluster: cannot open %s/regs.txt", case_dir);
+    while ($fgets(text, fd)) begin
+      if ($sscanf(text, "%h %h", addr, value) != 2) continue;
+      if (addr >= REG_GROUP_BASE && addr < REG_GROUP_BASE + GROUP_SLOT_STRIDE) begin
+        int g;
+        int field;
+        g = (addr - REG_GROUP_BASE) / GROUP_STRIDE;
+        field = (addr - REG_GROUP_BASE) % GROUP_STRIDE;
+        case (field)
+          GD_TBL_BASE_LO: case_base[g][31:0] = value;
+          GD_TBL_BASE_HI: case_base[g][ADDR_W-1:32] = value[7:0];
+          GD_TBL_CFG: begin
+            state_bits[0][g] = value[4:0];
+            row_shift[0][g] = value[10:8];
+          end
+          GD_START_STATE: start_state[0][g] = value[23:0];
+          GD_CLASS_MAP_LO: case_map[g][31:0] = value;
+          GD_CLASS_MAP_HI: case_map[g][ADDR_W-1:32] = value[7:0];
+          default: ;
+        endcase
+      end else if (addr >= REG_PROFILE_BASE && addr < REG_PROFILE_BASE + PROFILE_SLOT_STRIDE) begin
+        profile[(addr - REG_PROFILE_BASE) / 4] = value;
+      end
+    end
+    $fclose(fd);
+
+    // Walk every (segment, group) from the flow's state to find thread starts and visits
+    fd = $fopen({case_dir, "/traffic.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_cluster: cannot open %s/traffic.txt", case_dir);
+    segments = 0;
+    while ($fgets(text, fd)) begin
+      longint unsigned flow;
+      int unsigned svc;
+      int unsigned fstart;
+      int unsigned fend;
+      int unsigned len;
+      string hex;
+      int count;
+      if ($sscanf(text, "%h %h %h %h %h %s", flow, svc, fstart, fend, len, hex) != 6) continue;
+      if (len == 0) continue;
+      segments++;
+      count = (profile[svc] >> 16) & 7;
+      for (int gi = 0; gi < count; gi++) begin
+        job_t j;
+        int g;
+        int unsigned state;
+        g = (profile[svc] >> (4 * gi)) & 15;
+        if (fstart || !flow_state.exists(flow)) begin
+          for (int k = 0; k < MAX_FLOW_GROUPS; k++) flow_state[flow][k] = start_state[0][(profile[svc] >> (4 * k)) & 15];
+        end
+        state = flow_state[flow][gi];
+        j.group = g;
+        j.state = state;
+        for (int b = 0; b < len; b++) begin
+          byte unsigned v;
+          trans_t tr;
+          int unsigned cls;
+          v = hex.substr(2 * b, 2 * b + 1).atohex();
+          j.payload.push_back(v);
+          if (visits[g].exists(state)) visits[g][state]++;
+          else visits[g][state] = 1;
+          cls = class_of(0, g, v);
+          tr = trans_t'(word_at(case_base[g] | (addr_t'(state) << (row_shift[0][g] + 2)) | (addr_t'(cls) << 2)));
+          state = tr.next_state;
+        end
+        flow_state[flow][gi] = state;
+        jobs.push_back(j);
+      end
+    end
+    $fclose(fd);
+
+    // Name the most visited state after the start state as each group's hot state
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      longint unsigned best;
+      longint unsigned total;
+      int unsigned st;
+      best = 0;
+      total = 0;
+      hot_valid[0][g] = 0;
+      if (visits[g].first(st)) begin
+        do begin
+          total += visits[g][st];
+          if (st != start_state[0][g] && visits[g][st] > best) begin
+            best = visits[g][st];
+            hot_state[0][g] = st;
+            hot_valid[0][g] = 1;
+          end
+        end while (visits[g].next(st));
+      end
+      if (total > 0) begin
+        $display("tb_cluster: group %0d: %0d states, %0d rows of %0d entries, start row %0.3f and state %0d %0.3f of steps",
+                 g, 1 << state_bits[0][g], visits[g].num(), 1 << row_shift[0][g],
+                 real'(visits[g].exists(start_state[0][g]) ? visits[g][start_state[0][g]] : 0) / real'(total),
+                 hot_state[0][g], real'(best) / real'(total));
+      end
+    end
+    if (thread_total > jobs.size()) thread_total = jobs.size();
+    $display("tb_cluster: case %s: %0d lines, %0d segments, %0d threads used of %0d", case_dir,
+             image.num(), segments, thread_total, jobs.size());
   endtask
 
   // Creation driver
@@ -389,6 +714,8 @@ module tb_cluster;
   int      batch_len;
   thread_c batch_first;
   bit      creating;
+  bit      hot_first;
+  byte unsigned empty_payload[$];
 
   task automatic next_create();
     thread_c t;
@@ -399,13 +726,20 @@ module tb_cluster;
     int st;
     create_valid <= 1'b0;
     if (!creating || created >= thread_total) return;
-    if (scenario == "sameline") begin
+    if (scenario == "sameline" || scenario == "hotline") begin
       if (batch_left == 0) begin
         for (int l = 0; l < NUM_LANES; l++) if (credits[l] == 0) return;
         batch_left  = NUM_LANES;
         batch_slot  = $urandom_range(1);
         batch_group = $urandom_range(USED_GROUPS - 1);
-        batch_state = $urandom_range((1 << state_bits[batch_slot][batch_group]) - 1);
+        // Keep the line test on the L1, and the hot line test on the start row
+        if (scenario == "hotline") begin
+          batch_state = start_state[batch_slot][batch_group];
+        end else begin
+          do batch_state = $urandom_range((1 << state_bits[batch_slot][batch_group]) - 1);
+          while (is_hot_state(batch_slot, batch_group, batch_state)
+                 && (1 << state_bits[batch_slot][batch_group]) > 2);
+        end
         batch_len   = $urandom_range(max_len, 1);
         batch_first = null;
       end
@@ -424,14 +758,26 @@ module tb_cluster;
       end
       if (lane < 0) return;
       next_lane = (lane + 1) % NUM_LANES;
-      slot = $urandom_range(1);
-      group = $urandom_range(USED_GROUPS - 1);
-      st = $urandom_range((1 << state_bits[slot][group]) - 1);
-      len = ($urandom_range(3) == 0) ? $urandom_range(40, 1) : $urandom_range(max_len, 1);
+      if (case_mode) begin
+        slot = 0;
+        group = jobs[created].group;
+        st = jobs[created].state;
+        len = jobs[created].payload.size();
+      end else begin
+        int pick;
+        slot = $urandom_range(1);
+        group = $urandom_range(USED_GROUPS - 1);
+        pick = $urandom_range(99);
+        if (hot_first || pick < start_pct) st = start_state[slot][group];
+        else if (pick < start_pct + 10 && hot_valid[slot][group]) st = hot_state[slot][group];
+        else st = $urandom_range((1 << state_bits[slot][group]) - 1);
+        hot_first = 0;
+        len = ($urandom_range(3) == 0) ? $urandom_range(40, 1) : $urandom_range(max_len, 1);
+      end
     end
     if (free_pages.size() < (len + PAGE_BYTES - 1) / PAGE_BYTES) return;
-    t = make_thread(lane, slot, group, st, len, batch_first);
-    if (scenario == "sameline") begin
+    t = make_thread(lane, slot, group, st, len, batch_first, case_mode ? jobs[created].payload : empty_payload);
+    if (scenario == "sameline" || scenario == "hotline") begin
       if (batch_first == null) batch_first = t;
       batch_left--;
     end
@@ -617,10 +963,6 @@ module tb_cluster;
   end
 
   // L2 model with random latency and order
-  typedef struct {
-    l2_req_t req;
-    longint  due;
-  } l2_item_t;
   l2_item_t l2_pending[$];
 
   always @(posedge clk) begin
@@ -872,6 +1214,78 @@ module tb_cluster;
     end
   end
 
+  // Hot-row checks: the address stage flags exactly the steps on a hot state of their group
+  bit     pred_valid   [NUM_LANES];
+  bit     pred_hot     [NUM_LANES];
+  bit     pred_cerr    [NUM_LANES];
+  longint hot_issued;
+  longint hot_served_sum;
+  longint hot_served_all;
+  longint hot_full_warps;
+  longint mixed_warps;
+  longint class_err_hot;
+  longint class_err_cold;
+  longint reset_release_cycle;
+  longint hot_after_reset;
+  longint first_hot_after_reset;
+  int     hot_at_reset;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (pred_valid[l]) pred_valid[l] = 0;
+    end else begin
+      bit hot_seen [NUM_VSLOTS*NUM_GROUPS];
+      bit cold_seen[NUM_VSLOTS*NUM_GROUPS];
+      int served;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (pred_valid[l] != dut.u_xpipe.s2_valid[l] || (pred_valid[l]
+            && (pred_hot[l] != dut.u_xpipe.s2_hot[l] || pred_cerr[l] != dut.u_xpipe.s2_class_err[l]))) begin
+          fail($sformatf("lane %0d address stage hot %0d class error %0d, expected valid %0d hot %0d class error %0d",
+                         l, dut.u_xpipe.s2_hot[l], dut.u_xpipe.s2_class_err[l], pred_valid[l], pred_hot[l],
+                         pred_cerr[l]));
+        end
+      end
+      foreach (hot_seen[i]) begin
+        hot_seen[i]  = 0;
+        cold_seen[i] = 0;
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        pred_valid[l] = dut.issue_valid[l];
+        pred_hot[l]   = 0;
+        pred_cerr[l]  = 0;
+        if (dut.issue_valid[l]) begin
+          issue_t is;
+          int sl;
+          int g;
+          is = dut.issue[l];
+          sl = int'(is.svec.slot);
+          g = int'(is.svec.group);
+          pred_cerr[l] = (int'(is.cls) >> row_shift[sl][g]) != 0;
+          pred_hot[l] = !pred_cerr[l] && is_hot_state(sl, g, is.svec.state);
+          if (pred_cerr[l]) begin
+            if (is_hot_state(sl, g, is.svec.state)) class_err_hot++;
+            else class_err_cold++;
+          end
+          if (pred_hot[l]) begin
+            hot_issued++;
+            hot_seen[sl*NUM_GROUPS+g] = 1;
+            if (cycle - reset_release_cycle < 16 && reset_release_cycle > 0) begin
+              hot_after_reset++;
+              if (first_hot_after_reset < 0) first_hot_after_reset = cycle - reset_release_cycle;
+            end
+          end else if (!pred_cerr[l]) begin
+            cold_seen[sl*NUM_GROUPS+g] = 1;
+          end
+        end
+      end
+      foreach (hot_seen[i]) if (hot_seen[i] && cold_seen[i]) mixed_warps++;
+      served = $countones(dut.u_xpipe.s4_valid_r & dut.u_xpipe.s4_hot_r & dut.u_xpipe.i_hot_served);
+      hot_served_all += served;
+      if (cycle >= measure_from && cycle < measure_to) hot_served_sum += served;
+      if (served == NUM_LANES) hot_full_warps++;
+    end
+  end
+
   real useful;
   int  min_useful;
 
@@ -891,31 +1305,56 @@ module tb_cluster;
   endtask
 
   initial begin
+    bit ok;
     cycle = 0;
     rst_n = 1'b0;
     create_valid = 1'b0;
-    class_wr_valid = 1'b0;
+    commit_start = 1'b0;
+    commit_slot = 1'b0;
     creating = 0;
+    hot_first = 0;
     batch_left = 0;
+    reset_release_cycle = 0;
+    first_hot_after_reset = -1;
     clear_state();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    load_classes();
-    $display("tb_cluster: class maps loaded at cycle %0d", cycle);
+
+    // Load both slots, the first one after a failed load when asked
+    if ($test$plusargs("hot_load_err")) begin
+      addr_t row;
+      row = table_base(0, 0) | (addr_t'(start_state[0][0]) << (row_shift[0][0] + 2));
+      cs_err_line = row[ADDR_W-1:LINE_OFFSET_W];
+      cs_err_armed = 1;
+      commit(0, ok);
+      if (ok || cs_errors_sent == 0) fail($sformatf("hot-row load with %0d read errors was not refused", cs_errors_sent));
+      cs_err_armed = 0;
+    end
+    commit(0, ok);
+    if (!ok) fail("commit of slot 0 failed");
+    if (!case_mode) begin
+      commit(1, ok);
+      if (!ok) fail("commit of slot 1 failed");
+    end
 
     if (reset_at > 0) begin
-      // Reset in mid-traffic, then run a full load from a clean state
+      // Reset in mid-traffic while hot-row steps are in flight, then run a full load
+      // from a clean state with a hot-row step as early as the cluster takes one
       creating = 1;
       wait (cycle >= reset_at);
+      while ((dut.u_xpipe.s3_hot_r | dut.u_xpipe.s4_hot_r) == '0 && cycle < reset_at + 20000) @(posedge clk);
+      hot_at_reset = $countones(dut.u_xpipe.s3_hot_r | dut.u_xpipe.s4_hot_r);
       creating = 0;
       rst_n <= 1'b0;
       repeat (4) @(posedge clk);
       clear_state();
       created  = 0;
       finished = 0;
+      hot_first = 1;
       rst_n <= 1'b1;
-      $display("tb_cluster: reset in mid-traffic done at cycle %0d", cycle);
+      reset_release_cycle = cycle + 1;
+      $display("tb_cluster: reset with %0d hot-row steps in flight done at cycle %0d", hot_at_reset, cycle);
     end
 
     run_phase();
@@ -939,6 +1378,18 @@ module tb_cluster;
                real'(issue_cycles) / real'(active_cycles), again_picks, again_cancels);
     end
     $display("tb_cluster: max ready wait %0d cycles", max_ready_wait);
+    $display("tb_cluster: hot-row steps %0d issued, %0d served, %0.3f of useful steps measured",
+             hot_issued, hot_served_all, useful_sum > 0 ? real'(hot_served_sum) / real'(useful_sum) : 0.0);
+    if (reset_release_cycle > 0) begin
+      $display("tb_cluster: first hot-row step %0d cycles after reset", first_hot_after_reset);
+    end
+    expect_cover("hot", hot_served_all);
+    expect_cover("hot_full_warp", hot_full_warps);
+    expect_cover("mixed_warp", mixed_warps);
+    expect_cover("class_err_hot", class_err_hot);
+    expect_cover("class_err_cold", class_err_cold);
+    expect_cover("hot_at_reset", hot_at_reset);
+    expect_cover("hot_after_reset", hot_after_reset);
     expect_cover("oldest", oldest_picks);
     expect_cover("switch", switch_outs);
     expect_cover("mshr_full", mshr_full_cycles);
