@@ -91,8 +91,8 @@ Second reading
    * - DR-13
      - With L1-resident tables and mostly non-matching traffic, half of all steps read the start state's row, which is one line in one bank, so lane utilization falls far below 70%.
      - high
-     - Not yet fixed. The proposed fix is a per-lane copy of each group's start-state row, loaded at COMMIT.
-     - not yet covered
+     - A hot-row table per cluster serves the steps of each group's start state and of one named state, in 64 banks with same-word broadcast and no misses. It replaced the proposed per-lane copy of the start rows, as reviewed below.
+     - ``cluster_hot_util`` on tables built from regexes, start-state dominated, at least 70% useful issue slots; ``cluster_hot_line`` serves 32 lanes on one word in one cycle; ``cluster_hot_mixed``
    * - DR-14
      - A read error while COMMIT loads the class maps leaves wrong classes in the lanes, and the slot is activated anyway.
      - high
@@ -108,3 +108,33 @@ Second reading
      - high
      - A segment whose context set is held entirely by write errors is released unscanned, in order, with err.
      - ``fcm_ctx_write_err_set``; ``top_pinned_set`` fails today, because the refused segment's start record takes the context index of a held flow and resets that flow's merge state
+
+Review of the hot-row amendment
+-------------------------------
+
+The start-row table was reviewed again against a mostly non-matching workload before it was built. Its first finding is DR-13 above. The others changed it into the hot-row table that the specification describes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - The start-row bank used only the class and group[1:0]. Groups 0 and 4, or both slots of one group after a COMMIT, put their dominant class (about 80% of bytes) into one bank as two different words, and about 64% of lanes are served (47% with 16 groups mixed).
+     - high
+     - The bank is ``class ^ key`` with one 6-bit key per (slot, group, row) in HOT_KEY. The reset keys differ for every row of a slot and keep classes 0 and 1 of all rows of a slot apart.
+     - ``cluster_hot_groups8`` with 8 groups mixed in one cluster; ``cluster_hot_same_keys`` and ``cluster_hot_random_keys`` for correctness with colliding and random keys. A run across a COMMIT with flows on both slots is not written
+   * - DR-18
+     - The busiest row is often not the start state. With ``GET.*cmd\.exe``, every HTTP flow rests in the state after ``GET`` for the rest of the flow, all its lanes read one L1 line, and 40 to 64% of lanes are served.
+     - high
+     - Two hot rows per group and slot, the start state and the state in HOT_STATE. The count is the package parameter ``HOT_ROWS``.
+     - ``cluster_hot_util`` with dot-star rules whose ``GET`` prefix opens most flows
+   * - DR-19
+     - A class at or above the row size reads an undefined hot-row entry (left from the previous rule set, or X after reset), while the L1 path reads a neighbouring state's entry.
+     - medium
+     - A class at or above 2^row_shift is a table error on both paths, and the step reads neither.
+     - ``cluster_class_err``, with classes beyond the row on hot and on cold states, against the testbench's table model

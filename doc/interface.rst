@@ -248,7 +248,7 @@ A group's table has 2^state_bits rows of 2^row_shift entries of 32 bits. The tab
 Byte-class map
 ~~~~~~~~~~~~~~
 
-Each group has a map of 256 bytes, aligned to 64 bytes. Byte *b* of the map holds the class of input byte value *b* in its low six bits, and its top two bits are ignored.
+Each group has a map of 256 bytes, aligned to 64 bytes. Byte *b* of the map holds the class of input byte value *b* in its low six bits, and its top two bits are ignored. A class of 2^row_shift or more is a table error when a step meets it, whatever the state.
 
 Match records
 ~~~~~~~~~~~~~
@@ -404,11 +404,11 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - RO
      - 0
      - Statistics counters, 32 bits, wrapping
-   * - 0x1000 + 0x200s + 0x20g
+   * - 0x1000 + 0x400s + 0x40g
      - GROUP[s][g]
      - RW
-     - 0
-     - Group descriptor *g* of slot *s*, eight words, writable while slot *s* is FREE
+     - 0, except HOT_KEY
+     - Group descriptor *g* of slot *s*, ten words, writable while slot *s* is FREE
    * - 0x2000 + 0x100s + 4p
      - PROFILE[s][p]
      - RW
@@ -457,13 +457,13 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
    * - 0
      - commit_done: a COMMIT completed and its slot is active
    * - 1
-     - commit_fail: a read error during the class-map load failed a COMMIT
+     - commit_fail: a read error during the class-map or hot-row load failed a COMMIT
    * - 2
      - retire: a slot retired and is FREE
    * - 3
      - table_read_err: an AXI read error on a table line or match record
    * - 4
-     - table_err: a next state beyond its group's state bits
+     - table_err: a next state beyond its group's state bits, or a class beyond its group's row
    * - 5
      - ctx_read_err: an AXI read error on a context
    * - 6
@@ -505,6 +505,16 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
    * - 0x1C
      - MATCH_BASE_HI
      - [7:0] match record base [39:32]
+   * - 0x20
+     - HOT_KEY
+     - [5:0] bank key of the start row; [13:8] bank key of the hot row. Reset value: the start row's key is 4g + s and the hot row's key is 4g + 2 + s
+   * - 0x24
+     - HOT_STATE
+     - [23:0] hot state; [31] valid. Reset value 0
+
+Each cluster keeps two rows of every group of both slots in its hot-row table: the row of the start state, and the row of the hot state while HOT_STATE.valid is set. Steps from these states are served from the table and never read DRAM, and the COMMIT of the slot loads the rows (see below). Name as hot state the state in which most bytes of the group rest, usually the state that a dot-star rule reaches after its prefix. A hot state equal to the start state is allowed and has no effect.
+
+The word of class *c* in a row is in hot-row bank ``c ^ key``. Lanes that ask for different words in one bank in the same cycle are served one at a time, so give rows whose dominant classes often meet in one cycle keys that keep those classes apart. The reset keys are different for every row of one slot, even in slot 0 and odd in slot 1, so classes 0 and 1 of all the rows of one slot are in different banks.
 
 A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 1, [11:8] group 2, [15:12] group 3 and [18:16] the count, 0 to 4. A write with a count above 4 is refused. A flow whose profile count is 0 is not scanned, and its packets are released in order with no events.
 
@@ -538,7 +548,7 @@ A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 
    * - 11
      - Table read errors: steps ended by a read error, and accepts whose match record or list could not be read
    * - 12
-     - Table errors: steps ended by a next state beyond the state bits
+     - Table errors: steps ended by a next state beyond the state bits or by a class beyond the row
    * - 13
      - Context read errors
    * - 14
@@ -569,9 +579,11 @@ A version slot is FREE, LOADING, ACTIVE or RETIRING. To load a rule set:
 2. Write the group descriptors and profile table of a FREE slot.
 3. Write COMMIT with that slot. Before the first COMMIT after a reset, also write CTX_BASE and CTX_FLOWS.
 
-The block then clears the context array if this is the first COMMIT since reset, reads the 16 class maps of the slot into every lane, makes the slot ACTIVE, makes the previously active slot RETIRING, increments EPOCH, records it as the slot's epoch and raises commit_done. The packet input opens after the first successful COMMIT.
+The block then clears the context array if this is the first COMMIT since reset, reads the 16 class maps of the slot into every lane, reads the hot rows of the slot into every cluster, makes the slot ACTIVE, makes the previously active slot RETIRING, increments EPOCH, records it as the slot's epoch and raises commit_done. The packet input opens after the first successful COMMIT.
 
-If a read of a class map returns an error, the COMMIT fails: the slot returns to FREE, the previously active slot stays active, EPOCH is unchanged, STATUS.commit_err is set and commit_fail is raised. A COMMIT of a slot that is not FREE, or while a COMMIT is in progress, is refused with SLVERR and STATUS.commit_err.
+A hot row is read from the lines that hold its first 2^row_shift entries: one line for a row of up to 16 entries, and two or four lines for 32 or 64 entries. The start row of every group is read, and the hot row only when HOT_STATE.valid is set. Rows of groups that no profile names are read too, so their table base and start state must point to readable memory.
+
+If a read of a class map or of a hot-row line returns an error, the COMMIT fails: the slot returns to FREE, the previously active slot stays active, EPOCH is unchanged, STATUS.commit_err is set and commit_fail is raised. A COMMIT of a slot that is not FREE, or while a COMMIT is in progress, is refused with SLVERR and STATUS.commit_err.
 
 New flows bind to the active slot. When a segment of a flow bound to the other slot starts and the flow has passed BYTE_LIMIT bytes since it was bound, the flow moves to the active slot: its groups are taken from the active slot's profile for its service class, every group restarts at its start state, the count restarts at zero, and every event and the verdict of that segment carry the rescan flag. A segment runs under one slot from its start to its release.
 
@@ -590,6 +602,8 @@ Errors
      - The step completes with an error and the group's walk ends for the segment. The group restarts at its start state at the flow's next segment, and the verdict has err. CNT[11], table_read_err
    * - Next state beyond the group's state bits
      - Handled like a table read error. CNT[12], table_err
+   * - Class of 2^row_shift or more, from a hot state or any other state
+     - Handled like a table read error, and no table entry is read. CNT[12], table_err
    * - AXI read error on a match record or list
      - One event with rule 0xFFFF, and the verdict has err. CNT[11], table_read_err
    * - AXI read error on a context
@@ -598,7 +612,7 @@ Errors
      - The context stays in the cache, with its error flag, until the flow ends. Every segment of the flow that starts after the error has err in its verdict. CNT[14], ctx_write_err
    * - Every way of a context set held by write errors
      - A segment that needs a context in that set is released unscanned, in order, with err
-   * - AXI read error during the class-map load
+   * - AXI read error during the class-map or hot-row load
      - The COMMIT fails, as described above
    * - Segment without flow_start and no valid context
      - The flow starts as if flow_start were set. CNT[18], invalid_ctx

@@ -29,6 +29,9 @@ Every size is a parameter of the package ``txd_pkg``. The build macros in ``txd_
    * - L1 MSHRs per cluster
      - 32
      - 32
+   * - Hot-row table per cluster
+     - 16 KiB, 64 banks, 2 rows per group and slot
+     - same
    * - L2
      - 1 MiB, 8 banks, 16 MSHRs per bank
      - 128 KiB
@@ -97,9 +100,9 @@ Units
    * - Operand collector (``txd_opcoll``)
      - per cluster
      - State register files, windows and window fetch, class lookup, write-back
-   * - Transition pipeline (``txd_xpipe``, ``txd_l1``)
+   * - Transition pipeline (``txd_xpipe``, ``txd_l1``, ``txd_hot_table``)
      - per cluster
-     - Address generation, bank arbitration with same-word broadcast, L1 banks
+     - Address generation, hot-state compare, bank arbitration with same-word broadcast, L1 banks, hot-row banks
    * - Miss handling (``txd_mshr``)
      - per cluster
      - 32 MSHRs with lane-waiter merging, L2 requests, fills and wake-up
@@ -147,11 +150,11 @@ The loop from reading a thread's state to writing its next state back takes exac
    * - S0
      - State register read with bypass, and class lookup of the byte in the lane's class RAM
    * - S1
-     - Entry address and bank hash
+     - Entry address and L1 bank hash, hot-state compare and hot-row bank, class range check
    * - S2
-     - Bank arbitration with same-word broadcast
+     - Bank arbitration with same-word broadcast, in the L1 and in the hot-row table
    * - S3
-     - Tag compare and data RAM read
+     - Tag compare and data RAM read, hot-row bank read
    * - S4
      - Response crossbar to the lanes
    * - S5
@@ -161,7 +164,18 @@ Class lookup does not depend on the state, so each lane reads its class RAM in S
 
 The host aligns every transition table to its padded size, so the entry address is ``base | state << (row_shift + 2) | class << 2`` and needs no adder. The L1 bank is a six-bit XOR fold of the line address. The fold is linear and the three fields occupy disjoint bits, so the hash of the base is computed once when the group descriptor is written and the address stage only folds the state and class parts. This leaves the arbitration stage with the 32-input arbiter and the winner select.
 
-Each lane presents one 32-bit word request to the L1. Per bank, one winner is chosen by rotating priority, and every lane whose word address equals the winner's receives the same word. Other lanes on that bank lose: their thread returns to the tail of its ready FIFO with its step not taken, and the lane leaves the warp. A hit writes the next state, the offset plus one and the flags back. A next state with bits at or above the group's state width is a table error, which ends the thread. An accept produces an accept record for the match unit. An offset equal to the segment length ends the thread, and its completion marker follows its accept records to the match unit.
+Each lane presents one 32-bit word request to the L1. Per bank, one winner is chosen by rotating priority, and every lane whose word address equals the winner's receives the same word. Other lanes on that bank lose: their thread returns to the tail of its ready FIFO with its step not taken, and the lane leaves the warp. A hit writes the next state, the offset plus one and the flags back. A next state with bits at or above the group's state width is a table error, which ends the thread. So is a class at or above the group's row size (2^row_shift entries), on the L1 path and on the hot-row path alike. Such a step reads neither the L1 nor the hot-row table and completes in S4 with the error, because its entry would belong to another state's row or to no row at all. An accept produces an accept record for the match unit. An offset equal to the segment length ends the thread, and its completion marker follows its accept records to the match unit.
+
+Hot rows
+--------
+
+Most bytes of mostly non-matching traffic step from a few states: a group's start state, and the resting state that a dot-star rule reaches after its prefix (for example the state after ``GET`` and a space in every HTTP flow). Each of these rows is one L1 line in one bank, so the L1 alone would serve such steps a few lanes a cycle. Each cluster therefore keeps a hot-row table beside the L1. It holds ``HOT_ROWS`` rows (2 by default) for each of the 16 groups of both version slots. Row 0 is the start state's row. Row 1 is the row of the state named in the group's HOT_STATE register, used only while its valid bit is set. A row has 64 entries of 32 bits, so the table holds 16 KiB per cluster.
+
+The table is split into 64 banks of 64 words, one RAM behind the 1R1W wrapper each. The word of (slot, group, row, class) is in bank ``class ^ key`` at address ``{slot, group, row}``, where the 6-bit key of each row comes from the group's HOT_KEY register. A row therefore puts every class in a different bank, and two rows put their dominant class into one bank only when the host gives them keys that do so. The reset keys (see the interface document) differ for every row of one slot.
+
+In S1 each lane looks up the hot states and keys of its step's (slot, group) in a registered copy of the group descriptors and compares its state with them. A step whose state equals a hot state of its group, and whose class is within the row, asks the hot-row table instead of the L1. In S2 each hot-row bank picks one winner by rotating priority, every lane that asks for the winner's word is served with it, and the other lanes on that bank lose and requeue exactly as L1 losers do. The winner's bank is read in S3 and the word reaches the lane in S4 through the response crossbar. A hot-row step never misses and never takes an MSHR, so the loop stays six cycles. The hot compare and the key select sit in S1 next to the L1 bank hash, and S2 has only the arbiter and the same-word compare, as on the L1 path.
+
+The commit sequencer loads the rows of the slot being committed after its class maps. It reads the lines of each used row through the L2 (one line for a row of up to 16 entries, two or four for longer rows) and broadcasts each line to every cluster with its slot, group, row, part, key and word offset. Each bank takes at most one word of a line. A read error on one of these lines fails the COMMIT just as a class-map read error does. The rows of a retired slot stay in the table until the next COMMIT of that slot overwrites them. Steps of the other slot never read them, and no step of a slot runs while it is loaded.
 
 Miss handling
 -------------
@@ -206,7 +220,7 @@ Every resident thread is guaranteed room for one record: each thread entry owns 
 Versions
 --------
 
-Two version slots exist. Loading a rule set writes a free slot's group descriptors and profile table and then COMMIT. The commit sequencer loads that slot's byte-class maps into every lane's class RAM through the L2, then makes the slot active and increments the epoch. New flows bind to the active slot.
+Two version slots exist. Loading a rule set writes a free slot's group descriptors and profile table and then COMMIT. The commit sequencer loads that slot's byte-class maps into every lane's class RAM and its hot rows into every cluster's hot-row table, both through the L2, then makes the slot active and increments the epoch. New flows bind to the active slot.
 
 At each segment start, a flow bound to the other slot whose byte count since binding has passed BYTE_LIMIT is rebound. Its groups restart at the new slot's start states, the profile may name other groups, and the segment's events and verdict carry the rescan flag. A segment runs under one version from its start to its release.
 
@@ -232,7 +246,7 @@ The miss, fill and wake rules and the context fetch and write-back rules were mo
 Reset
 -----
 
-Reset clears all control state. Valid bits that live in RAM are cleared by a sweep after reset, and free lists are initialised by counters. No port accepts a transfer until every sweep has finished. The first COMMIT after reset clears the DRAM context array before it loads the class maps, so that contexts left valid from before the reset are never resumed.
+Reset clears all control state. Valid bits that live in RAM are cleared by a sweep after reset, and free lists are initialised by counters. No port accepts a transfer until every sweep has finished. The first COMMIT after reset clears the DRAM context array before it loads the class maps, so that contexts left valid from before the reset are never resumed. The class RAMs and the hot-row table are not cleared. No step runs before a COMMIT has loaded its slot, and a COMMIT rewrites every row that its slot uses.
 
 Budgets
 -------
@@ -254,5 +268,7 @@ Budgets
      - 2,048 pages. At a mean segment of 782 bytes (3.55 pages) Little's law allows the slower group at most 14.9 cycles per byte from arrival to release, so the step loop's share must stay near 10
    * - Window fetch
      - One window per 16 steps, about 1 to 1.4 per cycle per cluster, within two ports
+   * - Hot rows
+     - 2 per group and slot, 16 KiB per cluster. With L1-resident tables, useful steps fill at least 70% of the issue slots
    * - Timing
      - 2.5 ns per stage at the slow corner, where a 32-bit add takes 1.1 ns
