@@ -196,8 +196,9 @@ module tb_cluster;
   bit          hot_valid  [NUM_VSLOTS][NUM_GROUPS];
   int unsigned hot_key    [NUM_VSLOTS][NUM_GROUPS][HOT_ROWS];
 
-  // Tables built from regexes, slot 0 only
+  // Tables built from regexes, in slot 0 or in both slots alike
   bit          case_mode;
+  bit          both_slots;
   logic [511:0] image     [longint];
   addr_t       case_base  [NUM_GROUPS];
   addr_t       case_map   [NUM_GROUPS];
@@ -462,6 +463,7 @@ module tb_cluster;
     if (!$value$plusargs("start_pct=%d", start_pct)) start_pct = 25;
     if (!$value$plusargs("hot_keys=%s", hot_keys)) hot_keys = "reset";
     case_mode = $value$plusargs("case_dir=%s", case_dir);
+    both_slots = $test$plusargs("both_slots");
     for (int s = 0; s < NUM_VSLOTS; s++) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         state_bits[s][g] = $urandom_range(state_bits_max, state_bits_min);
@@ -701,6 +703,15 @@ module tb_cluster;
                  hot_state[0][g], real'(best) / real'(total));
       end
     end
+    if (both_slots) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        state_bits[1][g] = state_bits[0][g];
+        row_shift[1][g] = row_shift[0][g];
+        start_state[1][g] = start_state[0][g];
+        hot_state[1][g] = hot_state[0][g];
+        hot_valid[1][g] = hot_valid[0][g];
+      end
+    end
     if (thread_total > jobs.size()) thread_total = jobs.size();
     $display("tb_cluster: case %s: %0d lines, %0d segments, %0d threads used of %0d", case_dir,
              image.num(), segments, thread_total, jobs.size());
@@ -759,7 +770,7 @@ module tb_cluster;
       if (lane < 0) return;
       next_lane = (lane + 1) % NUM_LANES;
       if (case_mode) begin
-        slot = 0;
+        slot = both_slots ? created % 2 : 0;
         group = jobs[created].group;
         st = jobs[created].state;
         len = jobs[created].payload.size();
@@ -1333,7 +1344,7 @@ module tb_cluster;
     end
     commit(0, ok);
     if (!ok) fail("commit of slot 0 failed");
-    if (!case_mode) begin
+    if (!case_mode || both_slots) begin
       commit(1, ok);
       if (!ok) fail("commit of slot 1 failed");
     end
