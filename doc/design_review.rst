@@ -127,7 +127,7 @@ The start-row table was reviewed again against a mostly non-matching workload be
      - The start-row bank used only the class and group[1:0]. Groups 0 and 4, or both slots of one group after a COMMIT, put their dominant class (about 80% of bytes) into one bank as two different words, and about 64% of lanes are served (47% with 16 groups mixed).
      - high
      - The bank is ``class ^ key`` with one 6-bit key per (slot, group, row) in HOT_KEY. The reset keys differ for every row of a slot and keep classes 0 and 1 of all rows of a slot apart.
-     - ``cluster_hot_groups8`` with 8 groups mixed in one cluster; ``cluster_hot_same_keys`` and ``cluster_hot_random_keys`` for correctness with colliding and random keys. A run across a COMMIT with flows on both slots is not written
+     - ``cluster_hot_groups8`` with 8 groups mixed in one cluster; ``cluster_hot_two_slots`` with the same tables in both slots and threads of both slots mixed; ``cluster_hot_same_keys`` and ``cluster_hot_random_keys`` for correctness with colliding and random keys. A run in which a COMMIT lands while flows of the old slot still scan is not written
    * - DR-18
      - The busiest row is often not the start state. With ``GET.*cmd\.exe``, every HTTP flow rests in the state after ``GET`` for the rest of the flow, all its lanes read one L1 line, and 40 to 64% of lanes are served.
      - high
