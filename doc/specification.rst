@@ -160,7 +160,7 @@ The loop from reading a thread's state to writing its next state back takes exac
    * - S5
      - Write-back of the next state, offset and flags, accept records and completion
 
-Class lookup does not depend on the state, so each lane reads its class RAM in S0 with a byte chosen from the window in the cycle before. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one 96-bit row per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
+Class lookup does not depend on the state, so each lane chooses the byte from its window and reads the class RAM row of that byte in S0, and the group's six bits are selected from the row in S1. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one 96-bit row per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
 
 The host aligns every transition table to its padded size, so the entry address is ``base | state << (row_shift + 2) | class << 2`` and needs no adder. The L1 bank is a six-bit XOR fold of the line address. The fold is linear and the three fields occupy disjoint bits, so the hash of the base is computed once when the group descriptor is written and the address stage only folds the state and class parts. This leaves the arbitration stage with the 32-input arbiter and the winner select.
 
