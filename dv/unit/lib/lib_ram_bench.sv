@@ -58,6 +58,10 @@ module lib_ram_bench #(
   int reads_checked;
   int after_write;
   int collisions;
+  bit read_last;
+  bit read_seen;
+  logic [WIDTH-1:0] rdata_last;
+  int holds_checked;
 
   initial begin
     en = 1'b0;
@@ -74,6 +78,9 @@ module lib_ram_bench #(
     reads_checked = 0;
     after_write = 0;
     collisions = 0;
+    read_last = 1'b0;
+    read_seen = 1'b0;
+    holds_checked = 0;
     for (int i = 0; i < DEPTH; i++) begin
       written[i] = 1'b0;
     end
@@ -108,8 +115,19 @@ module lib_ram_bench #(
         end
       end
 
+      // Check that the output holds after a cycle without a read
+      if (read_seen && !read_last) begin
+        holds_checked++;
+        if (rdata !== rdata_last) begin
+          fail($sformatf("output changed to %h without a read, held %h", rdata, rdata_last));
+        end
+      end
+      rdata_last = rdata;
+
       // Update the model, reading before writing
       reading = TWO_PORT ? re : en && !we;
+      read_seen |= read_last;
+      read_last = reading;
       writing = TWO_PORT ? we : en && we;
       read_address = TWO_PORT ? raddr : waddr;
       check_pending = reading && written[read_address];
@@ -136,15 +154,16 @@ module lib_ram_bench #(
       waddr <= pick_address();
       raddr <= pick_address();
       wdata <= WIDTH'($urandom);
-      o_covered <= reads_checked > 100 && after_write > 10 && (!TWO_PORT || collisions > 10);
+      o_covered <= reads_checked > 100 && after_write > 10 && holds_checked > 10 && (!TWO_PORT || collisions > 10);
     end
   end
 
   // Report the counts at the end
   final begin
     if (i_enable) begin
-      $display("%s: %0d reads checked, %0d right after a write there, %0d same-address collisions",
-               NAME, reads_checked, after_write, collisions);
+      $display(
+          "%s: %0d reads checked, %0d right after a write there, %0d same-address collisions, %0d holds",
+          NAME, reads_checked, after_write, collisions, holds_checked);
     end
   end
 

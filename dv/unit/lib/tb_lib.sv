@@ -2,7 +2,7 @@
 
 module tb_lib;
 
-  localparam int BENCHES = 11;
+  localparam int BENCHES = 13;
 
   logic clk;
   logic rst_n;
@@ -23,7 +23,9 @@ module tb_lib;
       "ram_1rw_d16",
       "ram_1rw_d5",
       "ram_1r1w_d16",
-      "ram_1r1w_d5"
+      "ram_1r1w_d5",
+      "ram_1rw_d256",
+      "ram_1r1w_d256"
   };
 
   // Select the benches
@@ -156,6 +158,28 @@ module tb_lib;
       .i_enable (enable[10]),
       .o_errors (errors[10]),
       .o_covered(covered[10])
+  );
+
+  // These two are large enough to be built from macros
+  lib_ram_bench #(
+      .NAME ("ram_1rw_d256"),
+      .DEPTH(256)
+  ) u_ram_1rw_d256 (
+      .i_clk    (clk),
+      .i_enable (enable[11]),
+      .o_errors (errors[11]),
+      .o_covered(covered[11])
+  );
+
+  lib_ram_bench #(
+      .NAME    ("ram_1r1w_d256"),
+      .TWO_PORT(1'b1),
+      .DEPTH   (256)
+  ) u_ram_1r1w_d256 (
+      .i_clk    (clk),
+      .i_enable (enable[12]),
+      .o_errors (errors[12]),
+      .o_covered(covered[12])
   );
 
   // Generate the clock
