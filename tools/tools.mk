@@ -12,3 +12,27 @@ ELAB = gatesyn lint --top $(1) --rules chip --no-latches $(ELAB_OPTS) -f $(2)
 # Programs and version lines
 TOOL_PROGRAMS = poppy gatesyn
 TOOL_VERSIONS = poppy --version && gatesyn --version
+
+# Synthesis at the slow corner of the ASAP7 platform
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_THREADS ?= 4
+SYNTH_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+SYNTH_MACROS = $(sort $(basename $(notdir $(wildcard rtl/lib/macros/*.sv))))
+SYNTH_CELL_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS)))
+SYNTH_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(addprefix $(PLATFORM_DIR)/lef/,$(addsuffix .lef,$(SYNTH_MACROS)))
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Synthesis of top $(1) from file list $(2) into folder $(3), keeping the
+# modules of $(4) whole
+SYNTH = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' \
+  SYNTH_SDC='$(SYNTH_SDC)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+  SYNTH_KEEP='$(4)' SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_DEFINES='$(SYNTH_DEFINES)' \
+  gatesyn tools/synth.tcl $(1) $(2) $(3) > $(3).log 2>&1 \
+  || { tail -n 30 $(3).log; exit 1; }
