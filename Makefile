@@ -16,7 +16,7 @@ MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2
 BUILD := build
 
-.PHONY: ci lint test elab model formal mutants mutants-ci tools clean cases selftest
+.PHONY: ci lint test elab model formal mutants mutants-ci tools clean cases selftest synth
 
 ci: lint test elab mutants-ci
 
@@ -49,6 +49,17 @@ elab: $(addprefix elab-,$(TOPS))
 elab-%:
 	@test -f "$(FLIST_$*)" || { echo "missing file list for $*: '$(FLIST_$*)'"; exit 1; }
 	$(call ELAB,$*,$(FLIST_$*))
+
+# Synthesize every shipped build that has a file list, at full size
+SYNTH_TOPS = $(foreach t,$(TOPS),$(if $(wildcard $(FLIST_$(t))),$(t)))
+SYNTH_SDC ?= syn/txd.sdc syn/txd_prelayout.sdc
+SYNTH_UNITS ?= txd_ingress txd_payload_buf txd_fcm txd_cluster txd_opcoll txd_xpipe \
+  txd_match txd_l2 txd_axi_master txd_ctrl txd_egress_inline
+synth: $(addprefix synth-,$(SYNTH_TOPS))
+synth-%:
+	@mkdir -p $(BUILD)/synth
+	@echo "synth: $* from $(FLIST_$*), log in $(BUILD)/synth/$*.log"
+	$(call SYNTH,$*,$(FLIST_$*),$(BUILD)/synth/$*,$(SYNTH_UNITS))
 
 # Model-check every protocol model
 MODELS := $(wildcard model/*.m)
