@@ -36,3 +36,8 @@ SYNTH = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' \
   SYNTH_KEEP='$(4)' SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_DEFINES='$(SYNTH_DEFINES)' \
   gatesyn tools/synth.tcl $(1) $(2) $(3) > $(3).log 2>&1 \
   || { tail -n 30 $(3).log; exit 1; }
+
+# Summary by unit of top $(1) from reports in $(2), for units $(3), made by
+# target $(4), into file $(5)
+SYNTH_SUMMARY = $(PYTHON) tools/synth_summary.py --top $(1) --reports $(2) \
+  --units '$(3)' --target '$(4)' -o $(5)

@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Summary of a synthesis run by unit, from the reports of synth.tcl"""
+
+import argparse
+import collections
+import os
+import re
+import sys
+
+FLOP = re.compile(r"^(DFF|ASYNC_DFF|SDF)")
+MACRO = re.compile(r"^fake")
+
+
+def base_name(module):
+    """Name of a module without the variant tags that synthesis adds"""
+    module = module.lstrip("\\")
+    module = re.sub(r"\$.*$", "", module)
+    return re.sub(r"__[0-9a-f]{6,}$", "", module)
+
+
+def read_cell_usage(path):
+    """Own cells of each module, and the modules below it"""
+    modules = {}
+    current = None
+    in_submodules = False
+    with open(path) as f:
+        for line in f:
+            heading = re.match(r"^=== (.*) ===$", line.strip())
+            if heading:
+                current = heading.group(1)
+                in_submodules = False
+                if current != "design hierarchy":
+                    modules[current] = dict(cells=collections.Counter(), area={}, subs=collections.Counter())
+                continue
+            if current is None or current == "design hierarchy":
+                continue
+            words = line.split()
+            if len(words) == 3 and words[1] == "-" and words[2] == "submodules":
+                in_submodules = True
+                continue
+            if in_submodules and len(words) == 3 and words[1] == "-":
+                modules[current]["subs"][words[2]] += int(words[0])
+                continue
+            if len(words) == 3 and re.match(r"^\d+$", words[0]) and re.match(r"^[\d.]+$", words[1]):
+                if words[2] != "cells":
+                    modules[current]["cells"][words[2]] += int(words[0])
+                    modules[current]["area"][words[2]] = modules[current]["area"].get(words[2], 0.0) + float(words[1])
+    return modules
+
+
+def totals(modules, name, memo):
+    """Cells and area of a module with everything below it"""
+    if name in memo:
+        return memo[name]
+    cells = collections.Counter(modules[name]["cells"])
+    area = collections.Counter(modules[name]["area"])
+    for sub, count in modules[name]["subs"].items():
+        if sub not in modules:
+            continue
+        sub_cells, sub_area = totals(modules, sub, memo)
+        for cell, number in sub_cells.items():
+            cells[cell] += number * count
+        for cell, value in sub_area.items():
+            area[cell] += value * count
+    memo[name] = (cells, area)
+    return memo[name]
+
+
+def figures(cells, area):
+    flops = sum(n for c, n in cells.items() if FLOP.match(c))
+    macros = collections.Counter({c: n for c, n in cells.items() if MACRO.match(c)})
+    macro_area = sum(a for c, a in area.items() if MACRO.match(c))
+    return dict(
+        cells=sum(n for c, n in cells.items() if not MACRO.match(c)),
+        flops=flops,
+        macros=macros,
+        area=sum(area.values()),
+        macro_area=macro_area,
+    )
+
+
+def instance_counts(modules, top):
+    """How many times each module is placed below the top"""
+    counts = collections.Counter()
+
+    def walk(name, times):
+        counts[name] += times
+        for sub, count in modules[name]["subs"].items():
+            if sub in modules:
+                walk(sub, times * count)
+
+    walk(top, 1)
+    return counts
+
+
+def read_paths(path):
+    """Start, end, slack and cell count of each full path"""
+    paths = []
+    current = None
+    with open(path) as f:
+        for line in f:
+            match = re.match(r"^Endpoint (\S+), slack (\S+)", line)
+            if match:
+                current = dict(end=match.group(1), slack=float(match.group(2)), start="", levels=0)
+                paths.append(current)
+                continue
+            match = re.match(r"^Startpoint (\S+)", line)
+            if match and current is not None:
+                current["start"] = match.group(1).rstrip(",")
+                continue
+            if current is not None and re.search(r"\(\S+\)\s+\S+$", line) and "->" in line:
+                current["levels"] += 1
+    for p in paths:
+        # The first cell of a path from a register is the register itself
+        if p["levels"] > 0 and not p["start"].startswith("i_"):
+            p["levels"] -= 1
+    return paths
+
+
+def read_results(path):
+    results = {}
+    with open(path) as f:
+        for line in f:
+            if line.startswith("#"):
+                continue
+            match = re.match(r"^(cells|registers|area|worst slack|total negative slack)\s+(\S+)", line.strip())
+            if match:
+                results[match.group(1)] = match.group(2)
+    return results
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--reports", required=True)
+    parser.add_argument("--units", default="")
+    parser.add_argument("--target", required=True)
+    parser.add_argument("--note", default="")
+    parser.add_argument("-o", "--output", required=True)
+    args = parser.parse_args()
+
+    modules = read_cell_usage(os.path.join(args.reports, "cell_usage.txt"))
+    results = read_results(os.path.join(args.reports, "results.txt"))
+    paths = read_paths(os.path.join(args.reports, "paths.txt"))
+    tops = [m for m in modules if base_name(m) == args.top]
+    if not tops:
+        sys.exit(f"synth_summary: no module {args.top} in the cell report")
+    top = tops[0]
+    memo = {}
+    placed = instance_counts(modules, top)
+
+    lines = []
+    lines.append(f"Synthesis results of {args.top}")
+    lines.append("")
+    lines.append(f"Made by {args.target}, at the slow corner of ASAP7 (SS, RVT) with one clock of 2,500 ps.")
+    if args.note:
+        lines.append(args.note)
+    lines.append("Areas are in um2 and include the macros. Slack is the estimate before placement, in ps.")
+    lines.append("")
+
+    whole = figures(*totals(modules, top, memo))
+    lines.append("Whole design")
+    lines.append("")
+    lines.append(f"  Area                 {whole['area']:14,.0f}")
+    lines.append(f"  Area of macros       {whole['macro_area']:14,.0f}")
+    lines.append(f"  Standard cells       {whole['cells']:14,}")
+    lines.append(f"  Flops                {whole['flops']:14,}")
+    lines.append(f"  Macros               {sum(whole['macros'].values()):14,}")
+    lines.append(f"  Worst setup slack    {results.get('worst slack', 'none'):>14}")
+    lines.append(f"  Total negative slack {results.get('total negative slack', 'none'):>14}")
+    lines.append("")
+
+    # Units, each with what lies below it; a unit inside another is also counted in that one
+    lines.append("By unit (each instance of a unit includes the units below it)")
+    lines.append("")
+    header = f"  {'Unit':<20} {'Inst':>5} {'Area per inst':>14} {'Cells':>10} {'Flops':>9}  Macros per instance"
+    lines.append(header)
+    lines.append("  " + "-" * (len(header) - 2))
+    units = args.units.split()
+    for unit in units:
+        names = [m for m in modules if base_name(m) == unit]
+        if not names:
+            lines.append(f"  {unit:<20} not found (flattened into its parent)")
+            continue
+        for name in names:
+            f = figures(*totals(modules, name, memo))
+            macros = ", ".join(f"{n} {c}" for c, n in sorted(f["macros"].items())) or "none"
+            label = unit if len(names) == 1 else base_name(name) + name[len(base_name(name)):]
+            lines.append(
+                f"  {label:<20} {placed.get(name, 0):>5} {f['area']:>14,.0f} {f['cells']:>10,} {f['flops']:>9,}  {macros}"
+            )
+    lines.append("")
+
+    lines.append("Worst setup paths")
+    lines.append("")
+    lines.append(f"  {'Slack':>9} {'Levels':>6}  Start -> end")
+    for p in paths:
+        lines.append(f"  {p['slack']:>9.1f} {p['levels']:>6}  {p['start']} -> {p['end']}")
+    lines.append("")
+
+    with open(args.output, "w") as f:
+        f.write("\n".join(lines))
+    print(f"synth_summary: wrote {args.output}")
+
+
+if __name__ == "__main__":
+    main()
