@@ -60,6 +60,15 @@ synth-%:
 	@mkdir -p $(BUILD)/synth
 	@echo "synth: $* from $(FLIST_$*), log in $(BUILD)/synth/$*.log"
 	$(call SYNTH,$*,$(FLIST_$*),$(BUILD)/synth/$*,$(SYNTH_UNITS))
+	$(call SYNTH_SUMMARY,$*,$(BUILD)/synth/$*,$(SYNTH_UNITS),make synth,syn/results_$*.txt)
+
+# Synthesize one module of the inline build alone (make synth-unit-txd_l2),
+# from the same constraints, where the whole does not finish
+synth-unit-%:
+	@mkdir -p $(BUILD)/synth/unit
+	@echo "synth: $* alone, log in $(BUILD)/synth/unit/$*.log"
+	$(call SYNTH,$*,$(FLIST_txd_inline_top),$(BUILD)/synth/unit/$*,)
+	$(call SYNTH_SUMMARY,$*,$(BUILD)/synth/unit/$*,,make synth-unit-$*,$(BUILD)/synth/unit/$*.txt)
 
 # Model-check every protocol model
 MODELS := $(wildcard model/*.m)
