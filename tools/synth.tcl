@@ -70,6 +70,9 @@ set keep [env_list SYNTH_KEEP]
 if {[llength $keep] > 0} {
   set_keep_hierarchy $keep
 }
+if {[env_list SYNTH_MEMORY_MAX_BITS] ne {}} {
+  set_memory_limit $::env(SYNTH_MEMORY_MAX_BITS)
+}
 set_reset_inputs i_rst_n
 set_design_rules -same_polarity
 

@@ -29,11 +29,17 @@ SYNTH_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
   $(addprefix $(PLATFORM_DIR)/lef/,$(addsuffix .lef,$(SYNTH_MACROS)))
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# RAM wrappers move every array over 4,096 bits into macros. The limit here
+# is higher because FIFOs of a few wide words (the L2 response queue, the
+# egress output queue) stay in flops, where a macro would waste its depth.
+SYNTH_MEMORY_MAX_BITS ?= 8192
+
 # Synthesis of top $(1) from file list $(2) into folder $(3), keeping the
 # modules of $(4) whole
 SYNTH = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' \
   SYNTH_SDC='$(SYNTH_SDC)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-  SYNTH_KEEP='$(4)' SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_DEFINES='$(SYNTH_DEFINES)' \
+  SYNTH_KEEP='$(4)' SYNTH_THREADS=$(SYNTH_THREADS) \
+  SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_DEFINES='$(SYNTH_DEFINES)' \
   gatesyn tools/synth.tcl $(1) $(2) $(3) > $(3).log 2>&1 \
   || { tail -n 30 $(3).log; exit 1; }
 
