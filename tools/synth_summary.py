@@ -93,28 +93,42 @@ def instance_counts(modules, top):
     return counts
 
 
-def read_paths(path):
-    """Start, end, slack and cell count of each full path"""
+def read_estimate(path):
+    """Paths of the layout estimate, by module: start, end, slack and cell count"""
     paths = []
+    module = ""
     current = None
     with open(path) as f:
         for line in f:
-            match = re.match(r"^Endpoint (\S+), slack (\S+)", line)
+            match = re.match(r"^Module (\S+):", line)
             if match:
-                current = dict(end=match.group(1), slack=float(match.group(2)), start="", levels=0)
+                module = match.group(1)
+                current = None
+                continue
+            match = re.match(r"^Path from (\S+) to (\S+): starts at \S+, arrives at (\S+), is needed at (\S+), slack (\S+)$", line.strip())
+            if match:
+                current = dict(module=module, start=match.group(1), end=match.group(2),
+                               arrival=float(match.group(3).rstrip(",")), slack=float(match.group(5)), levels=0)
                 paths.append(current)
                 continue
-            match = re.match(r"^Startpoint (\S+)", line)
-            if match and current is not None:
-                current["start"] = match.group(1).rstrip(",")
-                continue
-            if current is not None and re.search(r"\(\S+\)\s+\S+$", line) and "->" in line:
+            if current is not None and re.match(r"^\s+[\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+\S+", line):
                 current["levels"] += 1
+            elif current is not None and not line.strip():
+                current = None
     for p in paths:
         # The first cell of a path from a register is the register itself
-        if p["levels"] > 0 and not p["start"].startswith("i_"):
+        if p["levels"] > 0 and re.search(r"/Q\w*$", p["start"]):
             p["levels"] -= 1
     return paths
+
+
+def read_layout_note(path):
+    """The note that times the whole design by the layout estimate"""
+    with open(path, errors="replace") as f:
+        for line in f:
+            if "[FLOW-040]" in line:
+                return line.split("]", 1)[1].strip()
+    return "no estimate of the layout in the log"
 
 
 def read_results(path):
@@ -135,13 +149,16 @@ def main():
     parser.add_argument("--reports", required=True)
     parser.add_argument("--units", default="")
     parser.add_argument("--target", required=True)
+    parser.add_argument("--log", required=True)
     parser.add_argument("--note", default="")
+    parser.add_argument("--paths", type=int, default=20)
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
     modules = read_cell_usage(os.path.join(args.reports, "cell_usage.txt"))
     results = read_results(os.path.join(args.reports, "results.txt"))
-    paths = read_paths(os.path.join(args.reports, "paths.txt"))
+    paths = sorted(read_estimate(os.path.join(args.reports, "estimate.txt")), key=lambda p: p["slack"])
+    layout_note = read_layout_note(args.log)
     tops = [m for m in modules if base_name(m) == args.top]
     if not tops:
         sys.exit(f"synth_summary: no module {args.top} in the cell report")
@@ -155,7 +172,7 @@ def main():
     lines.append(f"Made by {args.target}, at the slow corner of ASAP7 (SS, RVT) with one clock of 2,500 ps.")
     if args.note:
         lines.append(args.note)
-    lines.append("Areas are in um2 and include the macros. Slack is the estimate before placement, in ps.")
+    lines.append("Areas are in um2 and include the macros. Times are in ps.")
     lines.append("")
 
     whole = figures(*totals(modules, top, memo))
@@ -166,8 +183,12 @@ def main():
     lines.append(f"  Standard cells       {whole['cells']:14,}")
     lines.append(f"  Flops                {whole['flops']:14,}")
     lines.append(f"  Macros               {sum(whole['macros'].values()):14,}")
-    lines.append(f"  Worst setup slack    {results.get('worst slack', 'none'):>14}")
-    lines.append(f"  Total negative slack {results.get('total negative slack', 'none'):>14}")
+    lines.append("")
+    lines.append("Timing by the estimate of the layout, with buffers, wires and clock tree:")
+    lines.append(f"  {layout_note}")
+    lines.append("Timing before buffering, with ideal clocks and wires by fan-out alone:")
+    lines.append(f"  worst setup slack {results.get('worst slack', 'none')}, "
+                 f"total negative slack {results.get('total negative slack', 'none')}")
     lines.append("")
 
     # Units, each with what lies below it; a unit inside another is also counted in that one
@@ -191,11 +212,11 @@ def main():
             )
     lines.append("")
 
-    lines.append("Worst setup paths")
+    lines.append(f"Worst setup paths by the estimate of the layout ({args.paths} of them)")
     lines.append("")
-    lines.append(f"  {'Slack':>9} {'Levels':>6}  Start -> end")
-    for p in paths:
-        lines.append(f"  {p['slack']:>9.1f} {p['levels']:>6}  {p['start']} -> {p['end']}")
+    lines.append(f"  {'Slack':>8} {'Levels':>6}  {'Module':<18} Start -> end")
+    for p in paths[: args.paths]:
+        lines.append(f"  {p['slack']:>8.1f} {p['levels']:>6}  {p['module']:<18} {p['start']} -> {p['end']}")
     lines.append("")
 
     with open(args.output, "w") as f:

@@ -45,5 +45,5 @@ SYNTH = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' \
 
 # Summary by unit of top $(1) from reports in $(2), for units $(3), made by
 # target $(4), into file $(5)
-SYNTH_SUMMARY = $(PYTHON) tools/synth_summary.py --top $(1) --reports $(2) \
+SYNTH_SUMMARY = $(PYTHON) tools/synth_summary.py --top $(1) --reports $(2) --log $(2).log \
   --units '$(3)' --target '$(4)' -o $(5)
