@@ -192,7 +192,7 @@ def main():
     lines.append("")
 
     # Units, each with what lies below it; a unit inside another is also counted in that one
-    lines.append("By unit (each instance of a unit includes the units below it)")
+    lines.append("By unit, per instance (each includes the units below it)")
     lines.append("")
     header = f"  {'Unit':<20} {'Inst':>5} {'Area per inst':>14} {'Cells':>10} {'Flops':>9}  Macros per instance"
     lines.append(header)
@@ -203,13 +203,27 @@ def main():
         if not names:
             lines.append(f"  {unit:<20} not found (flattened into its parent)")
             continue
+
+        # Add up the variants that synthesis made of one unit
+        count = 0
+        cells = collections.Counter()
+        area = collections.Counter()
         for name in names:
-            f = figures(*totals(modules, name, memo))
-            macros = ", ".join(f"{n} {c}" for c, n in sorted(f["macros"].items())) or "none"
-            label = unit if len(names) == 1 else base_name(name) + name[len(base_name(name)):]
-            lines.append(
-                f"  {label:<20} {placed.get(name, 0):>5} {f['area']:>14,.0f} {f['cells']:>10,} {f['flops']:>9,}  {macros}"
-            )
+            times = placed.get(name, 0)
+            count += times
+            name_cells, name_area = totals(modules, name, memo)
+            for cell, number in name_cells.items():
+                cells[cell] += number * times
+            for cell, value in name_area.items():
+                area[cell] += value * times
+        if count == 0:
+            continue
+        f = figures(cells, area)
+        macros = ", ".join(f"{n / count:g} {c}" for c, n in sorted(f["macros"].items())) or "none"
+        lines.append(
+            f"  {unit:<20} {count:>5} {f['area'] / count:>14,.0f} {f['cells'] // count:>10,} "
+            f"{f['flops'] // count:>9,}  {macros}"
+        )
     lines.append("")
 
     lines.append(f"Worst setup paths by the estimate of the layout ({args.paths} of them)")
