@@ -137,7 +137,8 @@ def read_results(path):
         for line in f:
             if line.startswith("#"):
                 continue
-            match = re.match(r"^(cells|registers|area|worst slack|total negative slack)\s+(\S+)", line.strip())
+            match = re.match(r"^(cells|registers|area|worst slack|total negative slack|cpu|peak memory)\s+(.+)$",
+                             line.strip())
             if match:
                 results[match.group(1)] = match.group(2)
     return results
@@ -183,6 +184,8 @@ def main():
     lines.append(f"  Standard cells       {whole['cells']:14,}")
     lines.append(f"  Flops                {whole['flops']:14,}")
     lines.append(f"  Macros               {sum(whole['macros'].values()):14,}")
+    lines.append(f"  CPU time             {results.get('cpu', 'unknown'):>14}")
+    lines.append(f"  Peak memory          {results.get('peak memory', 'unknown'):>14}")
     lines.append("")
     lines.append("Timing by the estimate of the layout, with buffers, wires and clock tree:")
     lines.append(f"  {layout_note}")
