@@ -521,6 +521,8 @@ def make_traffic(case, rng, group_nodes, profile_sets):
             count = rng.randint(*spec.get("segments", [1, 1]))
             sizes = [rng.randint(*spec.get("seg_bytes", [64, 1500])) for _ in range(count)]
             stream = planted_stream(rng, sum(sizes), spec.get("match_rate", 0.0), nodes)
+            for value in spec.get("exclude_bytes", []):
+                stream = bytearray(byte ^ 1 if byte == value else byte for byte in stream)
             if "first_bytes" in spec and stream:
                 prefix = bytes.fromhex(spec["first_bytes"])
                 stream[:len(prefix)] = prefix[:len(stream)]
@@ -717,6 +719,11 @@ def write_case(case_path, out_dir):
         elif fault["kind"] == "table_error":
             entry = row + 4 * built["dfas"][fault["group"]].class_map[fault["byte"]]
             image.write32(entry, 1 << d["state_bits"])
+        elif fault["kind"] == "class_error":
+            bad_class = fault.get("class", 1 << d["row_shift"])
+            if bad_class < 1 << d["row_shift"] or bad_class >= MAX_CLASSES:
+                raise BuildError(f"class {bad_class} is not above the row size of group {fault['group']}")
+            image.write(d["class_map"] + fault["byte"], bytes([bad_class]))
         elif fault["kind"] == "match_read":
             errors.append((d["match_base"] >> 6, (d["match_base"] + 4 * d["states"] - 1) >> 6))
         else:

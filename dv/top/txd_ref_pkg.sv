@@ -364,6 +364,14 @@ package txd_ref_pkg;
       d = desc[slot][group];
       for (int k = 0; k < len; k++) begin
         value = payload[k];
+
+        // A class beyond the padded row is a table error, and nothing is read
+        if ((int'(class_map[slot][group][value]) >> d.row_shift) != 0) begin
+          counters[CNT_TABLE_ERR]++;
+          err   = 1;
+          state = d.start_state;
+          return;
+        end
         entry_addr = trans_addr(d.table_base, state, d.row_shift, class_map[slot][group][value]);
         if (mem.is_error(entry_addr[ADDR_W-1:LINE_OFFSET_W])) begin
           counters[CNT_TABLE_READ_ERR]++;

@@ -2,7 +2,7 @@
 //
 // +CASE_DIR=build/cases/NAME (a folder written by dv/tests/dfa_build.py). Optional: +EXPECT_ERR=1
 // (the case has table faults), +EXPECT_ERR_RULE=1, +EXPECT_ZERO_LEN=N, +EXPECT_MALFORMED=N,
-// +EXPECT_INVALID_CTX=N, +EXPECT_OVERSIZE=N.
+// +EXPECT_INVALID_CTX=N, +EXPECT_OVERSIZE=N, +EXPECT_TABLE_ERR=N.
 
 module tb_ref;
 
@@ -358,6 +358,7 @@ module tb_ref;
       check_counter("EXPECT_INVALID_CTX", CNT_INVALID_CTX);
       check_counter("EXPECT_OVERSIZE", CNT_OVERSIZE);
       check_counter("EXPECT_BYTES", CNT_BYTES_IN);
+      check_counter("EXPECT_TABLE_ERR", CNT_TABLE_ERR);
     end
     if (failed) $error("tb_ref failed");
     else $display("TEST PASSED");
