@@ -692,6 +692,9 @@ def write_case(case_path, out_dir):
     expect_re.txt    FLOW_ID GROUP RULE_ID FLOW_END_OFFSET, decimal
     expect_seg.txt   SLOT EPOCH RESCAN, decimal, one line per segment of traffic.txt
     expect_states.txt  FLOW_ID GIDX STATE, decimal, saved states of the flows left open
+    plants.txt       SVC HEXBYTES, strings that match a rule of the service class's groups, for
+                     traffic made by the testbench
+    openers.txt      SVC HEXBYTES, the first bytes of the case's flows of that service class
     """
     with open(case_path) as f:
         case = json.load(f)
@@ -773,6 +776,22 @@ def write_case(case_path, out_dir):
             _, state = slots[run["slot"]]["dfas"][gid].scan(bytes(run["stream"]))
             states.append(f"{run['flow']} {gidx} {state}")
     write_lines(os.path.join(out_dir, "expect_states.txt"), states)
+
+    # Write match strings per service class for the testbench's own traffic
+    plants = []
+    for svc, groups in sorted(slots[0]["profiles"].items(), key=lambda item: int(item[0])):
+        items = [node for gid in groups for node in slots[0]["nodes"][gid]]
+        count = 0
+        for _ in range(case.get("plants_per_svc", 64) * 4):
+            if count == case.get("plants_per_svc", 64) or not items:
+                break
+            text = generate(rng.choice(items), rng)
+            if 0 < len(text) <= 512:
+                plants.append(f"{int(svc):x} {text.hex()}")
+                count += 1
+    write_lines(os.path.join(out_dir, "plants.txt"), plants)
+    openers = {spec.get("svc", 0): spec["first_bytes"] for spec in case.get("flows", []) if "first_bytes" in spec}
+    write_lines(os.path.join(out_dir, "openers.txt"), [f"{svc:x} {text}" for svc, text in sorted(openers.items())])
     log(f"expected: {len(matches)} matches, {len(states)} open group states")
 
 

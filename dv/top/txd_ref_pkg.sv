@@ -365,6 +365,9 @@ package txd_ref_pkg;
       for (int k = 0; k < len; k++) begin
         value = payload[k];
 
+        // Count a window fetch for every 16 bytes the walk takes up
+        if (k % WINDOW_BYTES == 0) counters[CNT_WINDOW_FETCH]++;
+
         // A class beyond the padded row is a table error, and nothing is read
         if ((int'(class_map[slot][group][value]) >> d.row_shift) != 0) begin
           counters[CNT_TABLE_ERR]++;
@@ -390,6 +393,18 @@ package txd_ref_pkg;
         state = trans.next_state;
         if (trans.accept) accept(d, state, trans.list, group, k + 1, list, err);
       end
+    endfunction
+
+    // Next state of one step, for tests that aim at one table line
+    function state_t next_state(bit slot, group_t group, state_t state, logic [7:0] value);
+      trans_t trans;
+      trans = trans_t'(mem.read_word32(entry_address(slot, group, state, value)));
+      return trans.next_state;
+    endfunction
+
+    function addr_t entry_address(bit slot, group_t group, state_t state, logic [7:0] value);
+      return trans_addr(desc[slot][group].table_base, state, desc[slot][group].row_shift,
+                        class_map[slot][group][value]);
     endfunction
 
     // Turn one accept into its rule IDs

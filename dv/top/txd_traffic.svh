@@ -1,0 +1,389 @@
+// Constrained-random traffic
+
+typedef enum {
+  LEN_ZERO,
+  LEN_ONE,
+  LEN_SHORT,
+  LEN_64,
+  LEN_MID,
+  LEN_1500,
+  LEN_LONG,
+  LEN_OVERSIZE
+} txd_len_kind_e;
+
+// Knobs of one traffic mix
+class txd_traffic_cfg;
+  int unsigned num_flows = 64;
+  int unsigned first_flow = 0;
+  int unsigned flow_stride = 1;
+  int unsigned svc_list[$] = '{0};
+
+  // Length weights, in the order of txd_len_kind_e
+  int unsigned len_weight[8] = '{2, 2, 6, 4, 70, 6, 8, 1};
+  int unsigned len_min = 64;
+  int unsigned len_max = 1500;
+  bit fixed_range = 1'b0;
+
+  // Per mille of payload bytes inside planted matches
+  int unsigned plant_per_mille = 10;
+  int unsigned straddle_pct = 5;
+  int unsigned end_pct = 10;
+  int unsigned no_start_pct = 2;
+  int unsigned malformed_pct = 1;
+  int unsigned ctx_err_pct = 0;
+  int unsigned table_err_pct = 0;
+  int unsigned reg_err_pct = 0;
+
+  // Share of new flows that begin with their service class's opener
+  int unsigned open_pct = 0;
+
+  // Use only this many segments of 65,535 bytes and more in a run
+  int unsigned oversize_budget = 0;
+endclass
+
+// Backpressure of one period of a run
+class txd_bp_profile;
+  typedef enum {
+    BP_NONE,
+    BP_LIGHT,
+    BP_HEAVY,
+    BP_BURSTY
+  } kind_e;
+
+  rand kind_e kind;
+  rand int unsigned pkt_stall_pct;
+  rand int unsigned ev_stall_pct;
+  rand int unsigned stall_len_max;
+  rand int unsigned in_gap_pct;
+  rand int unsigned dram_stall_pct;
+
+  constraint c_kind {
+    kind dist {
+      BP_NONE := 2,
+      BP_LIGHT := 4,
+      BP_HEAVY := 2,
+      BP_BURSTY := 2
+    };
+  }
+
+  constraint c_levels {
+    pkt_stall_pct <= 60;
+    ev_stall_pct <= 60;
+    in_gap_pct <= 50;
+    dram_stall_pct <= 40;
+    stall_len_max inside {[1 : 256]};
+    (kind == BP_NONE) -> (pkt_stall_pct == 0 && ev_stall_pct == 0 && in_gap_pct == 0
+                          && dram_stall_pct == 0 && stall_len_max == 1);
+    (kind == BP_LIGHT) -> (pkt_stall_pct <= 10 && ev_stall_pct <= 10 && stall_len_max <= 8);
+    (kind == BP_HEAVY) -> (pkt_stall_pct >= 30 && ev_stall_pct >= 30 && stall_len_max <= 32);
+    (kind == BP_BURSTY) -> (pkt_stall_pct <= 5 && ev_stall_pct <= 5 && stall_len_max >= 64);
+  }
+
+  function void apply(txd_env env);
+    env.monitor.pkt_stall_pct = pkt_stall_pct;
+    env.monitor.ev_stall_pct = ev_stall_pct;
+    env.monitor.stall_len_max = stall_len_max;
+    env.driver.gap_pct = in_gap_pct;
+    env.dram.ar_stall_pct = dram_stall_pct;
+    env.dram.aw_stall_pct = dram_stall_pct;
+    env.dram.w_stall_pct = dram_stall_pct;
+    env.dram.r_gap_pct = dram_stall_pct;
+    env.dram.b_gap_pct = dram_stall_pct;
+  endfunction
+
+  function string describe();
+    return $sformatf("%s: packet stall %0d%%, event stall %0d%%, stalls up to %0d cycles, input gaps %0d%%, DRAM stalls %0d%%",
+                     kind.name(), pkt_stall_pct, ev_stall_pct, stall_len_max, in_gap_pct,
+                     dram_stall_pct);
+  endfunction
+endclass
+
+// One segment, randomized once per segment
+class txd_traffic;
+  txd_traffic_cfg cfg;
+
+  // State of the chosen flow, set by the generator before randomize()
+  bit flow_open;
+  int unsigned open_svc;
+
+  rand int unsigned flow_slot;
+  rand int unsigned svc;
+  rand txd_len_kind_e len_kind;
+  rand int unsigned length;
+  rand bit flow_start;
+  rand bit flow_end;
+  rand bit malformed;
+  rand bit straddle;
+  rand bit ctx_err;
+  rand bit table_err;
+  rand bit reg_err;
+
+  constraint c_flow {flow_slot < cfg.num_flows;}
+
+  constraint c_svc {
+    svc inside {cfg.svc_list};
+    flow_open -> svc == open_svc;
+  }
+
+  constraint c_len_kind {
+    len_kind dist {
+      LEN_ZERO := cfg.len_weight[0],
+      LEN_ONE := cfg.len_weight[1],
+      LEN_SHORT := cfg.len_weight[2],
+      LEN_64 := cfg.len_weight[3],
+      LEN_MID := cfg.len_weight[4],
+      LEN_1500 := cfg.len_weight[5],
+      LEN_LONG := cfg.len_weight[6],
+      LEN_OVERSIZE := cfg.len_weight[7]
+    };
+  }
+
+  constraint c_length {
+    cfg.fixed_range -> length inside {[cfg.len_min : cfg.len_max]};
+    !cfg.fixed_range -> {
+      (len_kind == LEN_ZERO) -> length == 0;
+      (len_kind == LEN_ONE) -> length == 1;
+      (len_kind == LEN_SHORT) -> length inside {[2 : 63]};
+      (len_kind == LEN_64) -> length == 64;
+      (len_kind == LEN_MID) -> length inside {[65 : 1499]};
+      (len_kind == LEN_1500) -> length == 1500;
+      (len_kind == LEN_LONG) -> length inside {[1501 : 4000]};
+      (len_kind == LEN_OVERSIZE) -> length inside {[65535 : 66100]};
+    }
+  }
+
+  // A closed flow normally starts, and an open one restarts only rarely
+  constraint c_start {
+    !flow_open -> flow_start dist {1 := 100 - cfg.no_start_pct, 0 := cfg.no_start_pct};
+    flow_open -> flow_start dist {1 := 1, 0 := 99};
+  }
+
+  constraint c_end {flow_end dist {1 := cfg.end_pct, 0 := 100 - cfg.end_pct};}
+
+  constraint c_malformed {
+    malformed dist {1 := cfg.malformed_pct, 0 := 100 - cfg.malformed_pct};
+    malformed -> length inside {[2 : 4000]};
+  }
+
+  constraint c_straddle {
+    straddle dist {1 := cfg.straddle_pct, 0 := 100 - cfg.straddle_pct};
+    straddle -> (!flow_end && !malformed && length >= 16);
+  }
+
+  // Error injection on the DRAM port and on AXI4-Lite
+  constraint c_errors {
+    ctx_err dist {1 := cfg.ctx_err_pct, 0 := 100 - cfg.ctx_err_pct};
+    table_err dist {1 := cfg.table_err_pct, 0 := 100 - cfg.table_err_pct};
+    reg_err dist {1 := cfg.reg_err_pct, 0 := 100 - cfg.reg_err_pct};
+    ctx_err -> (!malformed && !straddle);
+    table_err -> (!malformed && length >= 64);
+  }
+
+  function new(txd_traffic_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+endclass
+
+// Flow pool, payload fill and error bookkeeping
+class txd_traffic_gen;
+  txd_traffic_cfg cfg;
+  txd_traffic item;
+  txd_env env;
+
+  typedef struct {
+    bit valid;
+    bit is_open;
+    int unsigned svc;
+    byte carry[$];
+  } flow_t;
+
+  flow_t flows[];
+  byte plants[int unsigned][$][$];
+  byte openers[int unsigned][$];
+  byte poison[int unsigned][$][$];
+  int unsigned next_error_flow;
+  int unsigned oversize_used;
+
+  // Statistics of what was made
+  longint unsigned made;
+  longint unsigned bytes_made;
+  longint unsigned planted_bytes;
+  longint unsigned straddles;
+  longint unsigned ctx_errors;
+  longint unsigned table_errors;
+  longint unsigned reg_errors;
+  longint unsigned len_kinds[8];
+  longint unsigned starts;
+  longint unsigned ends;
+  longint unsigned missing_starts;
+  longint unsigned malformed;
+  int unsigned randomize_fails;
+
+  function new(txd_env env, txd_traffic_cfg cfg);
+    this.env = env;
+    this.cfg = cfg;
+    item = new(cfg);
+    flows = new[cfg.num_flows];
+    next_error_flow = (cfg.first_flow + cfg.num_flows * cfg.flow_stride + 1) & ~1;
+  endfunction
+
+  function int unsigned flow_id(int unsigned slot);
+    return cfg.first_flow + slot * cfg.flow_stride;
+  endfunction
+
+  // Read SVC HEXBYTES lines: the case's match strings, or its flow openers
+  function int load_strings(string path, bit as_opener);
+    int fd = $fopen(path, "r");
+    string text;
+    int count = 0;
+    if (fd == 0) return -1;
+    while ($fgets(text, fd)) begin
+      int unsigned svc;
+      string hex;
+      byte bytes[$];
+      if ($sscanf(text, "%h %s", svc, hex) != 2) continue;
+      for (int i = 0; i + 1 < hex.len(); i += 2) begin
+        bytes.push_back(byte'(env.cs.nibble(hex[i]) * 16 + env.cs.nibble(hex[i+1])));
+      end
+      if (as_opener) openers[svc] = bytes;
+      else plants[svc].push_back(bytes);
+      count++;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  function bit load(string dir);
+    int count = load_strings({dir, "/plants.txt"}, 1'b0);
+    if (count <= 0) begin
+      tb_error({"no match strings in ", dir, "/plants.txt"});
+      return 1'b0;
+    end
+    void'(load_strings({dir, "/openers.txt"}, 1'b1));
+    tb_note($sformatf("traffic: %0d match strings for %0d service classes, %0d openers", count,
+                      plants.num(), openers.num()));
+    return 1'b1;
+  endfunction
+
+  // Make the next segment
+  function txd_seg next();
+    txd_seg seg;
+    int unsigned slot;
+    slot = $urandom_range(cfg.num_flows - 1);
+    item.flow_open = flows[slot].is_open;
+    item.open_svc = flows[slot].svc;
+    if (!item.randomize() with {flow_slot == slot;}) begin
+      randomize_fails++;
+      tb_error("traffic: randomize() failed");
+      return null;
+    end
+    if (item.len_kind == LEN_OVERSIZE && !item.cfg.fixed_range) begin
+      if (oversize_used >= cfg.oversize_budget) item.length = 1500;
+      else oversize_used++;
+    end
+    seg = item.ctx_err ? error_flow_segment() : fill(slot);
+    count(seg);
+    return seg;
+  endfunction
+
+  // A fresh flow whose context read fails; its one segment ends it, so its ID is never reused
+  function txd_seg error_flow_segment();
+    txd_seg seg = new(next_error_flow++, item.svc, 1'b0, 1'b1);
+    longint base = env.sb.ctx_base;
+    longint line = (base + 32 * longint'(seg.flow_id)) >> 6;
+    env.dram.add_error(line, line, 1'b1, 1'b0);
+    seg.ctx_restart = 1'b1;
+    fill_bytes(seg, item.length > 4000 ? 1500 : item.length);
+    ctx_errors++;
+    return seg;
+  endfunction
+
+  function txd_seg fill(int unsigned slot);
+    txd_seg seg;
+    bit start = item.flow_start;
+    if (!flows[slot].is_open && start) flows[slot].svc = item.svc;
+    seg = new(flow_id(slot), flows[slot].is_open ? flows[slot].svc : item.svc, start, item.flow_end);
+    if (!flows[slot].is_open && !start) missing_starts++;
+    if (start) flows[slot].carry.delete();
+    seg.malformed = item.malformed;
+    fill_bytes(seg, item.length);
+
+    // Open a new flow with its opener
+    if (start && openers.exists(seg.svc) && $urandom_range(99) < cfg.open_pct) begin
+      place(seg, 0, openers[seg.svc]);
+    end
+
+    // Finish a match that the flow's previous segment began
+    if (flows[slot].carry.size() > 0 && seg.length() > 0) begin
+      place(seg, 0, flows[slot].carry);
+      flows[slot].carry.delete();
+    end
+
+    // Plant a poisoned string
+    if (item.table_err && poison.exists(seg.svc)) begin
+      byte text[$] = poison[seg.svc][$urandom_range(poison[seg.svc].size() - 1)];
+      place(seg, $urandom_range(seg.length() - text.size()), text);
+      table_errors++;
+    end
+
+    // Begin a match that the next segment finishes
+    if (item.straddle && plants.exists(seg.svc)) begin
+      byte text[$] = plants[seg.svc][$urandom_range(plants[seg.svc].size() - 1)];
+      if (text.size() >= 2) begin
+        int unsigned cut = $urandom_range(text.size() - 1, 1);
+        byte head[$] = text[0:cut-1];
+        if (head.size() < seg.length()) begin
+          place(seg, seg.length() - head.size(), head);
+          flows[slot].carry = text[cut:$];
+          straddles++;
+        end
+      end
+    end
+
+    flows[slot].is_open = !item.flow_end;
+    flows[slot].svc = seg.svc;
+    return seg;
+  endfunction
+
+  // Random bytes with matches planted at the configured rate
+  function void fill_bytes(txd_seg seg, int unsigned length);
+    int unsigned target;
+    int unsigned planted = 0;
+    int unsigned tries = 0;
+    seg.fill_random(length);
+    if (!plants.exists(seg.svc) || length == 0) return;
+    target = (length * cfg.plant_per_mille + $urandom_range(999)) / 1000;
+    while (planted < target && tries++ < 20) begin
+      byte text[$] = plants[seg.svc][$urandom_range(plants[seg.svc].size() - 1)];
+      if (text.size() > length) continue;
+      place(seg, $urandom_range(length - text.size()), text);
+      planted += text.size();
+    end
+    planted_bytes += planted;
+  endfunction
+
+  function void place(txd_seg seg, int unsigned offset, byte text[$]);
+    for (int i = 0; i < text.size() && offset + i < seg.length(); i++) seg.payload[offset+i] = text[i];
+  endfunction
+
+  function void count(txd_seg seg);
+    made++;
+    bytes_made += seg.length();
+    len_kinds[item.len_kind]++;
+    if (seg.flow_start) starts++;
+    if (seg.flow_end) ends++;
+    if (seg.malformed) malformed++;
+    if (item.reg_err) reg_errors++;
+  endfunction
+
+  function string summary();
+    return $sformatf({"traffic made: %0d segments, %0d bytes, %0d planted bytes, %0d straddles, ",
+                      "%0d starts, %0d ends, %0d without start, %0d malformed, %0d context read errors, ",
+                      "%0d poisoned plants, %0d refused register writes; lengths 0:%0d 1:%0d short:%0d ",
+                      "64:%0d mid:%0d 1500:%0d long:%0d oversize:%0d"},
+                     made, bytes_made, planted_bytes, straddles, starts, ends, missing_starts,
+                     malformed, ctx_errors, table_errors, reg_errors, len_kinds[0], len_kinds[1],
+                     len_kinds[2], len_kinds[3], len_kinds[4], len_kinds[5], len_kinds[6],
+                     len_kinds[7]);
+  endfunction
+endclass
