@@ -59,6 +59,8 @@ class txd_test;
       "zero_len_end": txd_test_review::run_test(env, name);
       "commit_err": txd_test_review::run_test(env, name);
       "pinned_set": txd_test_review::run_test(env, name);
+      "throughput", "utilization", "utilization_mix", "progress", "random", "counters_all":
+      txd_test_perf::run_test(env, name);
       default: begin
         bring_up();
         stimulus();
