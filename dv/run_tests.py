@@ -25,16 +25,20 @@ def read_lines(path):
 
 def find_tests():
     tests = {}
-    lists = sorted(glob.glob("dv/unit/*/test.list")) + glob.glob("dv/top/test.list")
+    lists = sorted(glob.glob("dv/unit/*/test.list")) + glob.glob("dv/top/test.list") + glob.glob("dv/top/full.list")
     for path in lists:
-        files = os.path.join(os.path.dirname(path), "files.f")
+        # Tests of full.list run only when named
+        by_name = path.endswith("full.list")
         for number, words in read_lines(path):
             if len(words) < 3 or not words[2].isdigit():
-                sys.exit(f"{path}:{number}: expected NAME TOP SEED [+plusargs]")
+                sys.exit(f"{path}:{number}: expected NAME TOP SEED [+FILES=LIST] [+plusargs]")
             name = words[0]
             if name in tests:
                 sys.exit(f"{path}:{number}: test {name} is listed twice")
-            tests[name] = dict(name=name, top=words[1], seed=words[2], args=words[3:], files=files)
+            files = os.path.join(os.path.dirname(path), "files.f")
+            files = next((word[7:] for word in words[3:] if word.startswith("+FILES=")), files)
+            args = [word for word in words[3:] if not word.startswith("+FILES=")]
+            tests[name] = dict(name=name, top=words[1], seed=words[2], args=args, files=files, by_name=by_name)
     return tests
 
 
@@ -105,14 +109,16 @@ def main():
     # Select tests
     tests = find_tests()
     known = read_known()
+    for name in known:
+        if name not in tests and not options.only:
+            print(f"note: {name} is in known_failing.list but in no test list")
     if options.only:
         missing = [name for name in options.only if name not in tests]
         if missing:
             sys.exit("no such test: " + " ".join(missing))
         tests = {name: tests[name] for name in options.only}
-    for name in known:
-        if name not in tests and not options.only:
-            print(f"note: {name} is in known_failing.list but in no test.list")
+    else:
+        tests = {name: test for name, test in tests.items() if not test["by_name"]}
     print(f"running {len(tests)} tests, {options.j} at a time")
 
     # Run and report as each ends
