@@ -198,7 +198,8 @@ class txd_test_perf;
     real occupancy_kib;
 
     while (tb_cycle < env.traffic_start_cycle + warmup) begin
-      env.clocks(5000);
+      longint unsigned left = env.traffic_start_cycle + warmup - tb_cycle;
+      env.clocks(left > 5000 ? 5000 : int'(left));
       tb_note($sformatf("%s warm-up: %0d segments in, %0d packets out", what,
                         env.driver.segments_sent, env.monitor.packets_seen));
     end
@@ -357,7 +358,6 @@ class txd_test_perf;
   task run_random();
     logic [31:0] value;
     cfg.num_flows = 48;
-    cfg.svc_list = '{0, 1};
     cfg.end_pct = 15;
     cfg.straddle_pct = 15;
     cfg.malformed_pct = 2;
@@ -366,6 +366,12 @@ class txd_test_perf;
     cfg.reg_err_pct = 2;
     cfg.plant_per_mille = 20;
     bring_up();
+    cfg.svc_list.delete();
+    foreach (gen.plants[svc]) cfg.svc_list.push_back(svc);
+    if (cfg.oversize_budget > 0) begin
+      cfg.bulk_svc = NUM_PROFILES - 1;
+      cfg.svc_list.push_back(cfg.bulk_svc);
+    end
     poison_lines(2);
     for (int i = 0; i < segments; i++) begin
       txd_seg seg;
@@ -478,6 +484,11 @@ class txd_test_perf;
     if (value > issued) tb_error($sformatf("%0d MSHR-full refusals for %0d lanes issued", value, issued));
     tb_note($sformatf("counters checked: %0d lanes issued, %0d steps, %0d losers, %0d misses, %0d context reads",
                       issued, steps, losers, misses, ctx_reads));
+    tb_note($sformatf("expected outcomes: %0d table read errors, %0d table errors, %0d context read errors, %0d malformed, %0d oversize, %0d zero-length, %0d without context, %0d events",
+                      env.ref_model.counters[CNT_TABLE_READ_ERR], env.ref_model.counters[CNT_TABLE_ERR],
+                      env.ref_model.counters[CNT_CTX_READ_ERR], env.ref_model.counters[CNT_MALFORMED],
+                      env.ref_model.counters[CNT_OVERSIZE], env.ref_model.counters[CNT_ZERO_LEN],
+                      env.ref_model.counters[CNT_INVALID_CTX], env.ref_model.counters[CNT_EVENTS]));
   endtask
 
   // Counters on random traffic with a small context cache, so that contexts are written back and some writes fail

@@ -37,8 +37,9 @@ class txd_traffic_cfg;
   // Share of new flows that begin with their service class's opener
   int unsigned open_pct = 0;
 
-  // Use only this many segments of 65,535 bytes and more in a run
+  // Use only this many segments of 65,535 bytes and more in a run, on flows of this service class
   int unsigned oversize_budget = 0;
+  int bulk_svc = -1;
 endclass
 
 // Backpressure of one period of a run
@@ -123,6 +124,11 @@ class txd_traffic;
   constraint c_svc {
     svc inside {cfg.svc_list};
     flow_open -> svc == open_svc;
+  }
+
+  // A scan of 65,535 bytes takes over 390,000 cycles, so such segments go to a class with no groups
+  constraint c_bulk {
+    (cfg.bulk_svc >= 0 && len_kind == LEN_OVERSIZE) -> (!flow_open && flow_start && svc == cfg.bulk_svc);
   }
 
   constraint c_len_kind {
@@ -278,8 +284,12 @@ class txd_traffic_gen;
       return null;
     end
     if (item.len_kind == LEN_OVERSIZE && !item.cfg.fixed_range) begin
-      if (oversize_used >= cfg.oversize_budget) item.length = 1500;
-      else oversize_used++;
+      if (oversize_used >= cfg.oversize_budget) begin
+        item.length = 1500;
+        item.len_kind = LEN_1500;
+      end else begin
+        oversize_used++;
+      end
     end
     seg = item.ctx_err ? error_flow_segment() : fill(slot);
     count(seg);
