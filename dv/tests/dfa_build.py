@@ -621,6 +621,17 @@ def random_literals(spec):
             for index in range(spec["count"])]
 
 
+def resting_state(dfa, prefix, rng, length=4096):
+    """The state that random bytes after the prefix visit most, other than the start state."""
+    _, state = dfa.scan(prefix)
+    visits = {}
+    for _ in range(length):
+        state = dfa.next_state[state][dfa.class_map[rng.getrandbits(8)]]
+        if state != 0:
+            visits[state] = visits.get(state, 0) + 1
+    return max(visits, key=visits.get) if visits else 0
+
+
 def build_slot(image, spec, slot):
     """Build and place the groups of one slot."""
     result = dict(profiles=spec["profiles"], descriptors={}, nodes={}, matchers={}, dfas={})

@@ -55,7 +55,7 @@ class txd_test_perf;
   int unsigned segments = 300;
   int unsigned bp_period = 40;
   int unsigned reg_refusals;
-  int unsigned write_error_flows[2] = '{1610, 1703};
+  int unsigned flows;
   longint unsigned stall_base;
   longint unsigned write_base;
   longint unsigned write_err_base;
@@ -88,6 +88,7 @@ class txd_test_perf;
     if ($value$plusargs("DRAIN=%d", value)) drain = value != 0;
     if ($value$plusargs("SEGMENTS=%d", value)) segments = value;
     if ($value$plusargs("OVERSIZE=%d", value)) cfg.oversize_budget = value;
+    if ($value$plusargs("FLOWS=%d", value)) flows = value;
   endfunction
 
   // Reset, commit slot 0 and start the traffic generator
@@ -100,6 +101,7 @@ class txd_test_perf;
     stall_base = env.driver.stall_cycles;
     write_base = env.dram.write_count;
     write_err_base = env.dram.write_errors;
+    if (flows > 0) cfg.num_flows = flows;
     gen = new(env, cfg);
     if (!gen.load(env.cs.dir)) env.finish();
   endtask
@@ -204,6 +206,7 @@ class txd_test_perf;
                         env.driver.segments_sent, env.monitor.packets_seen));
     end
     take_snapshot(first);
+    txd_ready_wait::clear();
     tb_note($sformatf("%s window of %0d cycles opens", what, window));
     fork
       sample_occupancy(window);
@@ -256,6 +259,10 @@ class txd_test_perf;
                       what, occupancy_kib, real'(occupancy_max) * 64.0 / 1024.0,
                       NUM_PAGES * PAGE_BYTES / 1024));
     tb_note("hot-row hits: not counted by this block's counters");
+    if (txd_ready_wait::count > 0) begin
+      tb_note($sformatf("%s: longest wait of a ready thread %0d cycles, mean %.1f", what,
+                        txd_ready_wait::longest, real'(txd_ready_wait::total) / real'(txd_ready_wait::count)));
+    end
   endtask
 
   // Stop the input, then drain the accepted traffic, or reset the block to drop it unchecked
@@ -348,10 +355,12 @@ class txd_test_perf;
       env.monitor.pkt_stall_pct = bp.pkt_stall_pct;
       env.monitor.ev_stall_pct = bp.ev_stall_pct;
       env.monitor.stall_len_max = bp.stall_len_max;
+      tb_note($sformatf("output backpressure %s: packet stall %0d%%, event stall %0d%%, stalls up to %0d cycles",
+                        bp.kind.name(), bp.pkt_stall_pct, bp.ev_stall_pct, bp.stall_len_max));
     end else begin
       bp.apply(env);
+      tb_note({"backpressure ", bp.describe()});
     end
-    tb_note({"backpressure ", bp.describe()});
   endfunction
 
   // Random traffic against the reference model, with errors on every AXI port
@@ -373,6 +382,7 @@ class txd_test_perf;
       cfg.svc_list.push_back(cfg.bulk_svc);
     end
     poison_lines(2);
+    fail_context_writes(gen.flow_id(3), gen.flow_id(cfg.num_flows - 6));
     for (int i = 0; i < segments; i++) begin
       txd_seg seg;
       if (i % bp_period == 0) new_backpressure(1'b0);
@@ -422,6 +432,19 @@ class txd_test_perf;
         tb_note($sformatf("table line 0x%0h of group %0d (state %0d) answers reads with an error",
                           entry[ADDR_W-1:LINE_OFFSET_W], group, state));
       end
+    end
+  endfunction
+
+  // Fail every write of two contexts; a line holds the contexts of a pair of flows
+  function void fail_context_writes(int unsigned first, int unsigned second);
+    int unsigned flows[2] = '{first, second};
+    foreach (flows[i]) begin
+      longint line = (env.sb.ctx_base + 32 * longint'(flows[i])) >> 6;
+      env.dram.add_error(line, line, 1'b0, 1'b1);
+      env.sb.wb_err_flows[flows[i]] = 1'b1;
+      env.sb.wb_err_flows[flows[i] ^ 1] = 1'b1;
+      tb_note($sformatf("context line 0x%0h of flows %0d and %0d answers writes with an error", line,
+                        flows[i] & ~1, flows[i] | 1));
     end
   endfunction
 
@@ -501,17 +524,7 @@ class txd_test_perf;
     cfg.malformed_pct = 3;
     cfg.ctx_err_pct = 2;
     bring_up();
-
-    // Fail every write of two contexts, each line holding a pair of flows
-    foreach (write_error_flows[i]) begin
-      int unsigned flow = write_error_flows[i];
-      longint line = (env.sb.ctx_base + 32 * longint'(flow)) >> 6;
-      env.dram.add_error(line, line, 1'b0, 1'b1);
-      env.sb.wb_err_flows[flow] = 1'b1;
-      env.sb.wb_err_flows[flow ^ 1] = 1'b1;
-      tb_note($sformatf("context line 0x%0h of flows %0d and %0d answers writes with an error", line,
-                        flow & ~1, flow | 1));
-    end
+    fail_context_writes(1610, 1703);
     for (int i = 0; i < segments; i++) begin
       txd_seg seg;
       while (env.driver.queue.size() >= 16) env.clocks(8);
