@@ -647,6 +647,10 @@ def build_slot(image, spec, slot):
         dfa = Dfa(rules)
         result["dfas"][gid] = dfa
         result["descriptors"][gid] = d = layout_group(image, dfa)
+        if "hot_prefix" in group:
+            prefix = group["hot_prefix"].encode("latin-1").decode("unicode_escape").encode("latin-1")
+            d["hot_state"] = resting_state(dfa, prefix, random.Random(gid))
+            log(f"slot {slot} group {gid}: resting state {d['hot_state']} after {prefix!r}")
         result["nodes"][gid] = [parse_regex(text) for _, text in rules]
         result["matchers"][gid] = [(rule_id, RuleMatcher(text)) for rule_id, text in rules]
         log(f"slot {slot} group {gid}: {len(rules)} rules, {d['states']} states, {d['classes']} classes, "
