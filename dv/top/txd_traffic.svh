@@ -99,6 +99,8 @@ class txd_bp_profile;
   endfunction
 endclass
 
+typedef class txd_traffic_gen;
+
 // One segment, randomized once per segment
 class txd_traffic;
   txd_traffic_cfg cfg;
@@ -185,8 +187,18 @@ class txd_traffic;
     table_err -> (!malformed && length >= 64);
   }
 
-  function new(txd_traffic_cfg cfg);
+  // Segment made from the drawn fields
+  txd_traffic_gen gen;
+  txd_seg seg;
+
+  function new(txd_traffic_cfg cfg, txd_traffic_gen gen);
     this.cfg = cfg;
+    this.gen = gen;
+  endfunction
+
+  // Size and fill the payload here, because array size constraints are not portable
+  function void post_randomize();
+    seg = gen.build(this);
   endfunction
 endclass
 
@@ -228,7 +240,7 @@ class txd_traffic_gen;
   function new(txd_env env, txd_traffic_cfg cfg);
     this.env = env;
     this.cfg = cfg;
-    item = new(cfg);
+    item = new(cfg, this);
     flows = new[cfg.num_flows];
     next_error_flow = (cfg.first_flow + cfg.num_flows * cfg.flow_stride + 1) & ~1;
   endfunction
@@ -273,7 +285,6 @@ class txd_traffic_gen;
 
   // Make the next segment
   function txd_seg next();
-    txd_seg seg;
     int unsigned slot;
     slot = $urandom_range(cfg.num_flows - 1);
     item.flow_open = flows[slot].is_open;
@@ -283,15 +294,21 @@ class txd_traffic_gen;
       tb_error("traffic: randomize() failed");
       return null;
     end
-    if (item.len_kind == LEN_OVERSIZE && !item.cfg.fixed_range) begin
+    return item.seg;
+  endfunction
+
+  // Called from post_randomize() of the item
+  function txd_seg build(txd_traffic drawn);
+    txd_seg seg;
+    if (drawn.len_kind == LEN_OVERSIZE && !cfg.fixed_range) begin
       if (oversize_used >= cfg.oversize_budget) begin
-        item.length = 1500;
-        item.len_kind = LEN_1500;
+        drawn.length = 1500;
+        drawn.len_kind = LEN_1500;
       end else begin
         oversize_used++;
       end
     end
-    seg = item.ctx_err ? error_flow_segment() : fill(slot);
+    seg = drawn.ctx_err ? error_flow_segment() : fill(drawn.flow_slot);
     count(seg);
     return seg;
   endfunction
