@@ -21,6 +21,8 @@ MAX_SEG_BYTES = 65535
 CTX_BASE = 0x8000_0000
 NUM_GROUPS = 16
 NUM_PROFILES = 64
+HOT_STATE_OFFSET = 0x24
+HOT_STATE_VALID = 1 << 31
 REGS_PKG = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "pkg", "txd_regs_pkg.sv")
 
 
@@ -676,6 +678,12 @@ def slot_writes(regs, slot, built, empty_map):
                    (base + regs["GD_CLASS_MAP_HI"], d["class_map"] >> 32),
                    (base + regs["GD_MATCH_BASE_LO"], d["match_base"] & 0xFFFF_FFFF),
                    (base + regs["GD_MATCH_BASE_HI"], d["match_base"] >> 32)]
+
+        # Name the resting state as the hot state where the descriptor has that word
+        hot_offset = regs.get("GD_HOT_STATE", HOT_STATE_OFFSET)
+        if "hot_state" in d and hot_offset + 4 <= regs["GROUP_STRIDE"]:
+            writes.append((base + hot_offset, d["hot_state"] | HOT_STATE_VALID))
+            log(f"slot {slot} group {gid}: hot state {d['hot_state']}")
     for svc in range(NUM_PROFILES):
         groups = built["profiles"].get(str(svc), [])
         if len(groups) > 4 or any(g not in built["descriptors"] for g in groups):

@@ -33,7 +33,7 @@ package txd_ref_pkg;
   } ref_verdict_t;
 
   localparam rule_t ERR_RULE = 16'hFFFF;
-  localparam int DESC_WORDS = 8;
+  localparam int DESC_WORDS = GROUP_STRIDE / 4;
 
   function automatic event_t ref_to_event(input ref_event_t ev);
     event_t out;
