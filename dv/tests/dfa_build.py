@@ -21,6 +21,8 @@ MAX_SEG_BYTES = 65535
 CTX_BASE = 0x8000_0000
 NUM_GROUPS = 16
 NUM_PROFILES = 64
+HOT_STATE_OFFSET = 0x24
+HOT_STATE_VALID = 1 << 31
 REGS_PKG = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "pkg", "txd_regs_pkg.sv")
 
 
@@ -521,6 +523,8 @@ def make_traffic(case, rng, group_nodes, profile_sets):
             count = rng.randint(*spec.get("segments", [1, 1]))
             sizes = [rng.randint(*spec.get("seg_bytes", [64, 1500])) for _ in range(count)]
             stream = planted_stream(rng, sum(sizes), spec.get("match_rate", 0.0), nodes)
+            for value in spec.get("exclude_bytes", []):
+                stream = bytearray(byte ^ 1 if byte == value else byte for byte in stream)
             if "first_bytes" in spec and stream:
                 prefix = bytes.fromhex(spec["first_bytes"])
                 stream[:len(prefix)] = prefix[:len(stream)]
@@ -619,6 +623,17 @@ def random_literals(spec):
             for index in range(spec["count"])]
 
 
+def resting_state(dfa, prefix, rng, length=4096):
+    """The state that random bytes after the prefix visit most, other than the start state."""
+    _, state = dfa.scan(prefix)
+    visits = {}
+    for _ in range(length):
+        state = dfa.next_state[state][dfa.class_map[rng.getrandbits(8)]]
+        if state != 0:
+            visits[state] = visits.get(state, 0) + 1
+    return max(visits, key=visits.get) if visits else 0
+
+
 def build_slot(image, spec, slot):
     """Build and place the groups of one slot."""
     result = dict(profiles=spec["profiles"], descriptors={}, nodes={}, matchers={}, dfas={})
@@ -634,6 +649,10 @@ def build_slot(image, spec, slot):
         dfa = Dfa(rules)
         result["dfas"][gid] = dfa
         result["descriptors"][gid] = d = layout_group(image, dfa)
+        if "hot_prefix" in group:
+            prefix = group["hot_prefix"].encode("latin-1").decode("unicode_escape").encode("latin-1")
+            d["hot_state"] = resting_state(dfa, prefix, random.Random(gid))
+            log(f"slot {slot} group {gid}: resting state {d['hot_state']} after {prefix!r}")
         result["nodes"][gid] = [parse_regex(text) for _, text in rules]
         result["matchers"][gid] = [(rule_id, RuleMatcher(text)) for rule_id, text in rules]
         log(f"slot {slot} group {gid}: {len(rules)} rules, {d['states']} states, {d['classes']} classes, "
@@ -659,6 +678,12 @@ def slot_writes(regs, slot, built, empty_map):
                    (base + regs["GD_CLASS_MAP_HI"], d["class_map"] >> 32),
                    (base + regs["GD_MATCH_BASE_LO"], d["match_base"] & 0xFFFF_FFFF),
                    (base + regs["GD_MATCH_BASE_HI"], d["match_base"] >> 32)]
+
+        # Name the resting state as the hot state where the descriptor has that word
+        hot_offset = regs.get("GD_HOT_STATE", HOT_STATE_OFFSET)
+        if "hot_state" in d and hot_offset + 4 <= regs["GROUP_STRIDE"]:
+            writes.append((base + hot_offset, d["hot_state"] | HOT_STATE_VALID))
+            log(f"slot {slot} group {gid}: hot state {d['hot_state']}")
     for svc in range(NUM_PROFILES):
         groups = built["profiles"].get(str(svc), [])
         if len(groups) > 4 or any(g not in built["descriptors"] for g in groups):
@@ -690,6 +715,9 @@ def write_case(case_path, out_dir):
     expect_re.txt    FLOW_ID GROUP RULE_ID FLOW_END_OFFSET, decimal
     expect_seg.txt   SLOT EPOCH RESCAN, decimal, one line per segment of traffic.txt
     expect_states.txt  FLOW_ID GIDX STATE, decimal, saved states of the flows left open
+    plants.txt       SVC HEXBYTES, strings that match a rule of the service class's groups, for
+                     traffic made by the testbench
+    openers.txt      SVC HEXBYTES, the first bytes of the case's flows of that service class
     """
     with open(case_path) as f:
         case = json.load(f)
@@ -717,6 +745,11 @@ def write_case(case_path, out_dir):
         elif fault["kind"] == "table_error":
             entry = row + 4 * built["dfas"][fault["group"]].class_map[fault["byte"]]
             image.write32(entry, 1 << d["state_bits"])
+        elif fault["kind"] == "class_error":
+            bad_class = fault.get("class", 1 << d["row_shift"])
+            if bad_class < 1 << d["row_shift"] or bad_class >= MAX_CLASSES:
+                raise BuildError(f"class {bad_class} is not above the row size of group {fault['group']}")
+            image.write(d["class_map"] + fault["byte"], bytes([bad_class]))
         elif fault["kind"] == "match_read":
             errors.append((d["match_base"] >> 6, (d["match_base"] + 4 * d["states"] - 1) >> 6))
         else:
@@ -766,6 +799,22 @@ def write_case(case_path, out_dir):
             _, state = slots[run["slot"]]["dfas"][gid].scan(bytes(run["stream"]))
             states.append(f"{run['flow']} {gidx} {state}")
     write_lines(os.path.join(out_dir, "expect_states.txt"), states)
+
+    # Write match strings per service class for the testbench's own traffic
+    plants = []
+    for svc, groups in sorted(slots[0]["profiles"].items(), key=lambda item: int(item[0])):
+        items = [node for gid in groups for node in slots[0]["nodes"][gid]]
+        count = 0
+        for _ in range(case.get("plants_per_svc", 64) * 4):
+            if count == case.get("plants_per_svc", 64) or not items:
+                break
+            text = generate(rng.choice(items), rng)
+            if 0 < len(text) <= 512:
+                plants.append(f"{int(svc):x} {text.hex()}")
+                count += 1
+    write_lines(os.path.join(out_dir, "plants.txt"), plants)
+    openers = {spec.get("svc", 0): spec["first_bytes"] for spec in case.get("flows", []) if "first_bytes" in spec}
+    write_lines(os.path.join(out_dir, "openers.txt"), [f"{svc:x} {text}" for svc, text in sorted(openers.items())])
     log(f"expected: {len(matches)} matches, {len(states)} open group states")
 
 
