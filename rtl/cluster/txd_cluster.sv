@@ -145,7 +145,7 @@ module txd_cluster
   entry_t                     win_entry         [NUM_LANES];
   logic    [    WINDOW_W-1:0] win_data          [NUM_LANES];
   page_t                      win_next_link     [NUM_LANES];
-  logic                       fetch_stat;
+  logic [                1:0] fetch_stat;
 
   logic    [   WIN_PORTS-1:0] win_req_valid;
   logic    [   WIN_PORTS-1:0] win_req_ready;

@@ -24,7 +24,7 @@ module txd_win_fetch
     output logic   [ WINDOW_W-1:0] o_win_data     [NUM_LANES],
     output page_t                  o_win_next_link[NUM_LANES],
 
-    output logic o_fetch_stat
+    output logic [1:0] o_fetch_stat
 );
 
   // Lane l uses port l mod WIN_PORTS, so a lane gets at most one window a cycle
@@ -113,7 +113,8 @@ module txd_win_fetch
     assign o_win_next_link[l] = i_win_resp[P].next_link;
   end
 
-  assign o_fetch_stat = |(o_win_req_valid & i_win_req_ready);
+  // Count both ports, which can start a fetch in the same cycle
+  assign o_fetch_stat = 2'($countones(o_win_req_valid & i_win_req_ready));
 
 `ifndef SYNTHESIS
   initial begin

@@ -481,7 +481,7 @@ package txd_pkg;
     logic [7:0] losers;
     logic [7:0] misses;
     logic       mshr_full;
-    logic       window_fetch;
+    logic [1:0] window_fetch;
     logic [7:0] table_read_errs;
     logic [7:0] table_errs;
   } cluster_stats_t;
