@@ -365,6 +365,20 @@ module txd_core
       assign credit_return[c][l] = cluster_credit_return[l];
     end
 
+    // Register the L1 clear once per cluster, where it fans out to every tag of the L1. A retiring
+    // slot has no thread left, so the clear may land a cycle late.
+    logic l1_clear_r;
+    logic l1_clear_slot_r;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        l1_clear_r      <= 1'b0;
+        l1_clear_slot_r <= 1'b0;
+      end else begin
+        l1_clear_r      <= l1_clear;
+        l1_clear_slot_r <= l1_clear_slot;
+      end
+    end
+
     txd_cluster #(
         .CLUSTER_ID(c)
     ) u_cluster (
@@ -395,8 +409,8 @@ module txd_core
         .i_hot_wr_valid  (hot_wr_valid),
         .i_hot_wr        (hot_wr),
         .i_group_desc    (group_desc),
-        .i_l1_clear      (l1_clear),
-        .i_l1_clear_slot (l1_clear_slot),
+        .i_l1_clear      (l1_clear_r),
+        .i_l1_clear_slot (l1_clear_slot_r),
         .i_warp_threshold(warp_threshold),
         .i_oldest_bound  (oldest_bound),
         .o_stats         (cluster_stats[c])
