@@ -123,12 +123,26 @@ def read_estimate(path):
 
 
 def read_layout_note(path):
-    """The note that times the whole design by the layout estimate"""
+    """Worst slack of the whole design by the layout estimate, in the summary's own words"""
     with open(path, errors="replace") as f:
         for line in f:
-            if "[FLOW-040]" in line:
-                return line.split("]", 1)[1].strip()
-    return "no estimate of the layout in the log"
+            if "[FLOW-040]" not in line:
+                continue
+            note = line.split("]", 1)[1]
+            missed = re.search(r"missed by ([\d.]+) ps", note)
+            met = re.search(r"\bmet\b[^.;]*?([\d.]+) ps", note)
+            if missed:
+                words = f"worst setup slack -{missed.group(1)} ps"
+            elif met:
+                words = f"worst setup slack +{met.group(1)} ps"
+            elif re.search(r"\bmet\b", note):
+                words = "clock met, no negative slack"
+            else:
+                sys.exit(f"synth_summary: cannot read the slack from the layout note in {path}")
+            if "borders" in note:
+                words += "; paths between units built apart are not timed"
+            return words
+    sys.exit(f"synth_summary: no layout estimate in {path}")
 
 
 def read_results(path):
