@@ -30,25 +30,25 @@ Texoma-DFA is a multithreaded DFA regular-expression scan engine for a 100 Gb/s 
 
 These are built and run in the tests listed under Results:
 
-- The inline top level `txd_inline_top` with its final ports, built around `txd_core`, which holds every unit the lookaside variant will share. The test build has one cluster; the shipped build has four and passes lint and elaboration.
-- Ingress with 256-byte pages, a 4,096-entry pending-flow table that is the per-flow segment lock, and backpressure. Zero-length, malformed and oversize packets are released in order with their flags.
-- Flow context manager with an 8,192-entry context cache, DRAM write-back, version binding and rebinding after a byte limit, and thread allocation by lane credits. The first COMMIT after reset clears the DRAM context array.
-- Clusters with 32 thread entries per lane, eight warp slots with threshold switching and an oldest-first fallback, per-thread windows, a six-stage step loop through a 64-bank L1 with same-word broadcast, and 32 MSHRs with lane-waiter merging.
+- Two top levels around one shared core, `txd_core`. The inline top `txd_inline_top` takes packets on AXI4-Stream and releases each one after its scan with a verdict in TUSER and a stream of match events. The lookaside top `txd_lookaside_top` fetches descriptors from a submission ring, reads the payload by DMA on its own AXI4 master, and writes event and segment records to a completion ring with a phase bit and a coalesced interrupt.
+- Ingress with 256-byte pages, a 4,096-entry pending-flow table that is the per-flow segment lock, and backpressure. Zero-length, malformed and oversize packets (and, in the lookaside variant, descriptors with a length or DMA error) are released in order with their flags.
+- Flow context manager with an 8,192-entry context cache whose way state sits in RAMs, DRAM write-back, version binding and rebinding after a byte limit, and thread allocation by lane credits at more than one thread per cycle. The first COMMIT after reset clears the DRAM context array.
+- Clusters with 32 thread entries per lane held in register files, eight warp slots with threshold switching and an oldest-first fallback, per-thread windows, and a six-stage step loop through a 64-bank L1 with same-word broadcast and 32 MSHRs with lane-waiter merging. Beside the L1, a hot-row table of 64 banks serves the steps from each group's start state and one named resting state, loaded by COMMIT.
 - An eight-bank L2 with MSHRs that merge requests from every requester, and an AXI4 master with a shared pool of 128 read tags.
-- A match unit that merges the events of a flow's groups into nondecreasing end-offset order and emits a done token per segment, so packets are released in per-flow arrival order.
-- Control with the full register map, a commit sequencer that loads the byte-class maps into every lane, slot retirement, interrupts and statistics counters. The C register header is `sw/txd_regs.h`.
-
-The lookaside variant is not built yet.
+- A match unit that takes one accept record per cycle, merges the events of a flow's groups into nondecreasing end-offset order and emits a done token per segment, so segments are released in per-flow arrival order.
+- Control with the full register map, a commit sequencer that loads the byte-class maps and hot rows into every cluster, slot retirement, interrupts and statistics counters. The C register header is `sw/txd_regs.h`.
+- RAM wrappers that build every array over 4,096 bits from the ASAP7 platform's RAM macros, with simulation models of the macros in `rtl/lib/macros/`, so the tests run the same tiling that synthesis gets.
 
 ## Layout
 
 | Path | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit; `rtl/txd_inline.f` lists the inline build |
+| `rtl/` | RTL, one folder per unit; `rtl/txd_core.f` lists the shared core, `rtl/txd_inline.f` and `rtl/txd_lookaside.f` the two shipped builds |
 | `dv/` | Unit and top-level testbenches, reference model, table builder and test cases, mutant table |
 | `formal/` | SymbiYosys proofs and their property modules |
 | `model/` | Murphi protocol models |
 | `doc/` | Specification, interface, verification plan, protocol models, design review |
+| `syn/` | Timing constraints and the synthesis results of `make synth` |
 | `sw/` | Register header |
 | `tools/` | Commands of the simulator and synthesis tools, and their versions (`tools/README.rst`) |
 
