@@ -404,6 +404,11 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - RO
      - 0
      - Statistics counters, 32 bits, wrapping
+   * - 0x0200 to 0x02FF
+     - Ring registers
+     - 
+     - 
+     - Registers of the lookaside variant, see Ring registers. Unmapped in the inline variant
    * - 0x1000 + 0x200s + 0x20g
      - GROUP[s][g]
      - RW
@@ -474,6 +479,10 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - invalid_ctx: a segment without flow_start found no valid context
    * - 9
      - reg_err: a register access returned SLVERR
+   * - 10
+     - ring: the completion interrupt of the lookaside variant, see Completion ring
+   * - 11
+     - ring_err: a descriptor, payload or completion error, or a length error, of the lookaside variant
 
 .. list-table:: Group descriptor words (offset within GROUP[s][g])
    :header-rows: 1
@@ -632,9 +641,100 @@ Requests that meet
 Lookaside variant
 -----------------
 
-The lookaside top level, ``txd_lookaside_top``, is specified here and is not built yet. It shares the core of the inline variant and replaces the stream ports with descriptor rings in host memory. Its ports are those of ``txd_inline_top`` without the three AXI4-Stream interfaces, plus a second AXI4 master, ``o_m_dma_*`` and ``i_m_dma_*``, with 6-bit IDs, 40-bit addresses and 512-bit data. The block reads descriptors and payload and writes completion records through this master.
+The lookaside top level, ``txd_lookaside_top``, shares the core of the inline variant and replaces the three AXI4-Stream interfaces with descriptor rings in host memory. You post 32-byte descriptors to a submission ring and write its tail register. The block reads each descriptor and its payload over its own AXI4 master, scans the payload as one segment exactly as an inline packet, and writes its event records and one segment record to a completion ring. Everything above about scanning, events, versions and errors holds for the lookaside variant, with a descriptor in place of a packet.
 
-You post 32-byte descriptors to a submission ring and write its tail register. The block fetches each descriptor, reads the payload by DMA into the payload buffer and scans it as one segment, exactly as an inline packet. A flow's descriptors are scanned and completed in ring order.
+Ports of ``txd_lookaside_top``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ports are those of ``txd_inline_top`` without ``i_s_axis_*``, ``o_s_axis_*``, ``o_m_axis_*``, ``i_m_axis_*``, ``o_ev_axis_*`` and ``i_ev_axis_*``, plus the DMA master below. The DMA master has the channels and signal names of the DRAM master with ``m_dma`` in place of ``m_axi``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_m_dma_awid``, ``o_m_dma_arid``, ``i_m_dma_bid``, ``i_m_dma_rid``
+     - out, out, in, in
+     - 6
+     - Transaction IDs
+   * - ``o_m_dma_awaddr``, ``o_m_dma_araddr``
+     - out
+     - 40
+     - Byte addresses, aligned to 64 bytes
+   * - ``o_m_dma_awlen``, ``o_m_dma_arlen``
+     - out
+     - 8
+     - Beats minus one
+   * - ``o_m_dma_awsize``, ``o_m_dma_arsize``
+     - out
+     - 3
+     - Always 6 (64 bytes)
+   * - ``o_m_dma_awburst``, ``o_m_dma_arburst``
+     - out
+     - 2
+     - Always INCR
+   * - ``o_m_dma_awvalid``, ``i_m_dma_awready``, ``o_m_dma_arvalid``, ``i_m_dma_arready``
+     - out, in
+     - 1
+     - Address handshakes
+   * - ``o_m_dma_wdata``, ``o_m_dma_wstrb``, ``o_m_dma_wlast``
+     - out
+     - 512, 64, 1
+     - Write data
+   * - ``o_m_dma_wvalid``, ``i_m_dma_wready``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``i_m_dma_bresp``
+     - in
+     - 2
+     - Write response
+   * - ``i_m_dma_bvalid``, ``o_m_dma_bready``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``i_m_dma_rdata``, ``i_m_dma_rresp``, ``i_m_dma_rlast``
+     - in
+     - 512, 2, 1
+     - Read data
+   * - ``i_m_dma_rvalid``, ``o_m_dma_rready``
+     - in, out
+     - 1
+     - Read data handshake
+
+The DMA master uses three IDs. Every burst is INCR with 64-byte beats and never crosses a 256-byte address boundary. RRESP or BRESP other than OKAY is an error.
+
+.. list-table:: DMA master transactions
+   :header-rows: 1
+
+   * - ID
+     - Use
+     - Burst
+     - Outstanding at most
+   * - 0 (read)
+     - Descriptor fetch
+     - 1 to 4 beats, two descriptors per beat
+     - 8 bursts
+   * - 1 (read)
+     - Payload
+     - 1 to 4 beats
+     - 64 bursts and 128 beats
+   * - 2 (write)
+     - Completion records
+     - 1 beat with one record, WSTRB selects its 32 bytes
+     - 16 writes
+
+Reads with one ID return in order, as AXI4 requires, and beats of ID 0 and ID 1 may interleave. The block keeps RREADY and BREADY high once the packet input has opened, so it never stalls a response. The DMA port must be reset together with the block, as the DRAM port. In reset and until the first COMMIT has completed, the DMA master issues nothing and keeps RREADY and BREADY low. The registers of the rings are open as soon as the block is ready, so you can set the rings up before the first COMMIT.
+
+Submission ring
+~~~~~~~~~~~~~~~
+
+The submission ring holds 2^SQ_SIZE descriptors of 32 bytes from SQ_BASE. Entry *i* is at ``SQ_BASE + 32i``. The ring is empty when SQ_HEAD equals SQ_TAIL, so at most 2^SQ_SIZE - 1 descriptors can be posted. To post descriptors, write them at SQ_TAIL and the following entries, then write SQ_TAIL with the index after the last one, modulo the ring size. A write of SQ_TAIL with a value at or above the ring size is refused.
+
+The block fetches the posted entries in bursts and advances SQ_HEAD past each descriptor whose read has returned without error. An entry before SQ_HEAD has been read and can be written again. The block keeps fetching while SQ_TAIL differs from the entry it will read next and it has room for the descriptors. When the payload buffer, the descriptor pool or the pending-flow table is full, the block stops reading descriptors and payload until room frees, and no descriptor is dropped.
 
 .. list-table:: Descriptor
    :header-rows: 1
@@ -642,11 +742,11 @@ You post 32-byte descriptors to a submission ring and write its tail register. T
    * - Bits
      - Field
    * - [39:0]
-     - Payload address
+     - Payload address, any byte alignment
    * - [71:40]
      - Payload length in bytes
    * - [91:72]
-     - Flow ID
+     - Flow ID, below 2^CTX_FLOWS
    * - [97:92]
      - Service class
    * - [98]
@@ -654,17 +754,22 @@ You post 32-byte descriptors to a submission ring and write its tail register. T
    * - [99]
      - flow_end
    * - [127:100]
-     - Zero
+     - Ignored
    * - [191:128]
-     - Cookie, returned in the segment record
+     - Cookie, returned in every record of the segment
    * - [255:192]
-     - Zero
+     - Ignored
 
-A length of zero is legal and behaves as a zero-length inline packet, so it can carry flow_end. A length above 65,535 is refused: the segment is not scanned and its segment record carries the length error. A DMA read error on the payload gives a segment record with the DMA error, and the segment is not scanned.
+Bit *b* of a descriptor is bit *b* mod 8 of the byte at its address plus *b*/8. The flow fields have the meaning of the inline TUSER fields. A length of zero is legal and behaves as a zero-length inline packet, so it can carry flow_end. It is counted in CNT[17]. The payload of a descriptor is read once, and the block does not write it.
 
-The block writes one 32-byte record per event and one segment record per segment to the completion ring, in the order of the flow's events, each with a phase bit that flips on every pass through the ring. A segment record is written after the segment's last event record. A full completion ring stalls the writer, and no record is dropped.
+Completion ring
+~~~~~~~~~~~~~~~
 
-.. list-table:: Completion records
+The completion ring holds 2^CQ_SIZE records of 32 bytes from CQ_BASE. For every descriptor, the block writes one event record per event of its segment and then one segment record, at CQ_TAIL and the following entries. The records of one flow are written in the ring order of its descriptors, and the events within a segment in the order given under Ordering. Records of different flows have no order between them.
+
+Each record carries a phase bit. Records of the first pass through the ring after a reset, or after a write of CQ_SIZE, have phase 1, and the phase flips at each wrap. Clear the ring to zero before use, read records at CQ_HEAD while their phase is the one you expect, and write CQ_HEAD to return entries. The block writes a record only while the ring has a free entry, that is while CQ_TAIL + 1 differs from CQ_HEAD modulo the ring size. A full ring stalls the match unit's output, and no record is dropped or overwritten. A write of CQ_HEAD with a value at or above the ring size is refused.
+
+.. list-table:: Completion record
    :header-rows: 1
 
    * - Bits
@@ -676,68 +781,176 @@ The block writes one 32-byte record per event and one segment record per segment
    * - [1]
      - 0
      - 1
-   * - [127:2]
-     - Bits [127:2] of the event record of the inline variant
-     - [17:2] match count, [18] err, [19] rescan, [20] length error, [21] DMA error, [41:22] flow ID, [57:42] epoch, [58] slot
-   * - [191:128]
-     - Cookie of the segment
-     - Cookie of the segment
-   * - [255:192]
+   * - [63:2]
      - Zero
      - Zero
+   * - [127:64]
+     - Cookie of the segment
+     - Cookie of the segment
+   * - [255:128]
+     - The 128-bit event record of the inline variant
+     - [147:128] flow ID, [163:148] match count, [164] err, [165] rescan, [166] len_err, [167] dma_err, [183:168] epoch, [184] slot, [255:185] zero
 
-The rings are set up by these registers, which the lookaside variant adds to the register map. Ring bases are aligned to 64 bytes and ring sizes are powers of two from 16 to 65,536 entries.
+The segment record's fields have the meaning of the inline output TUSER fields. len_err and dma_err are described under Lookaside errors. A segment is released, for the slot counts and CNT[2], when its segment record is taken by the W channel, and its pages and descriptor are returned then.
+
+A record counts as written when its write response has returned, whatever the response. The block counts the records written since the completion interrupt (INT_STATUS bit 10) was last raised. The interrupt is raised when the count reaches CQ_IRQ[15:0], or when CQ_IRQ[31:16] x 64 cycles have passed since the count left zero, and either raise sets the count to zero. A zero in either field disables that trigger.
+
+Lookaside errors
+~~~~~~~~~~~~~~~~
+
+Every error below raises INT_STATUS bit 11 (ring_err) once and increments its counter in RING_CNT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Condition
+     - Outcome
+   * - Read error on a descriptor burst
+     - The descriptors of the beat that failed, and every descriptor after them, are not taken. SQ_HEAD stays at the first of them, RING_STATUS.sq_stopped is set and the block fetches no more descriptors. Descriptors already taken complete normally. Write 1 to RING_STATUS.sq_stopped to fetch again from SQ_HEAD. RING_CNT[1] counts each stop
+   * - Read error on a payload burst
+     - The segment is not scanned and completes in its flow's order with no event and a segment record with dma_err. Its flow flags are applied, and the flow's byte offset advances by its length, as for a malformed inline packet. RING_CNT[2] counts each such segment
+   * - Write error on a completion record
+     - The record is not written again, and its ring entry is used. The block goes on with the next record. RING_CNT[3]
+   * - Length above 65,535
+     - The payload is not read. The segment is not scanned and completes in its flow's order with no event and a segment record with len_err. Its flow flags are applied, and the flow's byte offset does not advance. It is not counted in CNT[16] or CNT[17]. RING_CNT[4]
+
+An unscanned segment leaves its flow's group states as they were, unless its flow_start restarts the flow. The segment record's err bit reports context and table errors as in the inline verdict, independently of len_err and dma_err.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+The lookaside variant maps these registers in the window from 0x0200 to 0x02FF. In the inline variant every address of the window is unmapped. The ring setup registers (SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE) are writable only while RING_STATUS.idle is 1, and a write at another time is refused. A write of SQ_SIZE or CQ_SIZE with a value outside 4 to 16 is refused.
 
 .. list-table:: Ring registers
    :header-rows: 1
+   :widths: 12 22 8 12 46
 
    * - Address
      - Name
      - Access
+     - Reset
      - Description
    * - 0x0200
      - SQ_BASE_LO
      - RW
-     - Submission ring base [31:6]
+     - 0
+     - Submission ring base [31:6], bits [5:0] read as zero
    * - 0x0204
      - SQ_BASE_HI
      - RW
+     - 0
      - [7:0] submission ring base [39:32]
    * - 0x0208
      - SQ_SIZE
      - RW
-     - [4:0] log2 of the entries
+     - 4
+     - [4:0] log2 of the entries, 4 to 16. A write also sets SQ_HEAD and SQ_TAIL to 0 and clears RING_STATUS.sq_stopped
    * - 0x020C
      - SQ_TAIL
      - RW
-     - Next entry you will write
+     - 0
+     - [15:0] entry after the last posted descriptor
    * - 0x0210
      - SQ_HEAD
      - RO
-     - Next entry the block will fetch
+     - 0
+     - [15:0] next entry the block will take
+   * - 0x0214
+     - RING_STATUS
+     - RW1C
+     - 1
+     - See below
    * - 0x0220
      - CQ_BASE_LO
      - RW
-     - Completion ring base [31:6]
+     - 0
+     - Completion ring base [31:6], bits [5:0] read as zero
    * - 0x0224
      - CQ_BASE_HI
      - RW
+     - 0
      - [7:0] completion ring base [39:32]
    * - 0x0228
      - CQ_SIZE
      - RW
-     - [4:0] log2 of the entries
+     - 4
+     - [4:0] log2 of the entries, 4 to 16. A write also sets CQ_HEAD and CQ_TAIL to 0 and the phase of the next record to 1
    * - 0x022C
      - CQ_HEAD
      - RW
-     - Next entry you will read
+     - 0
+     - [15:0] next entry you will read
    * - 0x0230
      - CQ_TAIL
      - RO
-     - Next entry the block will write
+     - 0
+     - [15:0] next entry the block will write, [16] phase of that record
    * - 0x0234
      - CQ_IRQ
      - RW
-     - [15:0] records per interrupt, [31:16] longest delay in units of 64 cycles
+     - 0x00000001
+     - [15:0] records per interrupt, [31:16] longest wait in units of 64 cycles
+   * - 0x0240 + 4n
+     - RING_CNT[n]
+     - RO
+     - 0
+     - Ring counters, 32 bits, wrapping
 
-The completion interrupt (INT_STATUS bit 10) is raised when CQ_IRQ[15:0] records have been written since the last one, or when a record has waited CQ_IRQ[31:16] x 64 cycles.
+.. list-table:: RING_STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - idle
+     - SQ_HEAD equals SQ_TAIL or sq_stopped is set, no descriptor read is outstanding, and every descriptor taken has had the write response of its segment record. Read-only
+   * - [1]
+     - sq_stopped
+     - A descriptor read error stopped the fetch. Write 1 to clear it and fetch again
+   * - [2]
+     - cq_full
+     - A record is waiting for a free completion entry. Read-only
+
+.. list-table:: Ring counters
+   :header-rows: 1
+
+   * - n
+     - Counter
+   * - 0
+     - Descriptors taken from the submission ring
+   * - 1
+     - Stops on a descriptor read error
+   * - 2
+     - Segments with a payload read error
+   * - 3
+     - Completion record writes with an error response
+   * - 4
+     - Descriptors with a length above 65,535
+   * - 5
+     - Completion records written with an OKAY response
+
+In the lookaside variant the block counters keep their meaning with a descriptor in place of a packet. CNT[0] counts descriptors taken, CNT[1] counts their lengths (zero for a length error), CNT[2] counts segment records taken by the W channel, CNT[3] counts event records, and CNT[10] counts cycles in which a payload beat waits for the ingress. CNT[15] and CNT[16] stay at zero.
+
+Lookaside requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - SQ_TAIL written while a descriptor burst is being fetched
+     - The burst is unchanged, and the new entries are fetched by a later burst
+   * - CQ_HEAD written while a record waits for a free entry
+     - The record is written once the new CQ_HEAD has taken effect
+   * - sq_stopped cleared while descriptor reads are still outstanding
+     - The block fetches again from SQ_HEAD once every outstanding descriptor read has returned
+   * - A descriptor read error in a burst while an earlier burst is outstanding
+     - The earlier burst's descriptors are taken. The ring stops at the first descriptor of the failing beat
+   * - Two descriptors of one flow, the first with a payload read error
+     - The first completes with dma_err before the second's records, and the second is scanned from the group states the flow had before the first
+   * - Ring setup register written while RING_STATUS.idle is 0
+     - Refused with SLVERR
