@@ -116,7 +116,7 @@ class txd_axi_dram;
     return reads.size() + int'(r_active) + writes.size() + int'(b_active) + aw_ids.size();
   endfunction
 
-  function void clear();
+  virtual function void clear();
     reads.delete();
     aw_ids.delete();
     aw_addrs.delete();
@@ -179,7 +179,7 @@ class txd_axi_dram;
   endtask
 
   // Check and take a read request
-  function void sample_read_address();
+  virtual function void sample_read_address();
     read_t read;
     longint line;
     if (ar_waiting && !(vif.arvalid && vif.arid == ar_id_prev && vif.araddr == ar_addr_prev)) begin
@@ -218,7 +218,7 @@ class txd_axi_dram;
   endfunction
 
   // Pair write addresses with write data in order
-  function void sample_write();
+  virtual function void sample_write();
     write_t write;
     if (aw_waiting && !(vif.awvalid && vif.awid == aw_id_prev && vif.awaddr == aw_addr_prev)) begin
       tb_error("DRAM: AW dropped or changed before AWREADY");
@@ -266,7 +266,7 @@ class txd_axi_dram;
   endfunction
 
   // Return read data, out of order across IDs, at most the programmed bandwidth
-  function void drive_read_data();
+  virtual function void drive_read_data();
     int ready_index[$];
     int pick;
     if (credit < int'(window_cycles) * 2) credit += beats_per_window;
@@ -295,7 +295,7 @@ class txd_axi_dram;
   endfunction
 
   // Apply a write when its response is sent, so a read that passes it sees the old line
-  function void drive_write_response();
+  virtual function void drive_write_response();
     if (b_active && vif.bvalid && vif.bready) begin
       b_active = 1'b0;
       if (b_cur.err && !write_err_answered.exists(context_unit(b_cur))) begin

@@ -8,8 +8,12 @@ class txd_axil_driver;
   int unsigned timeout = 20000;
   longint unsigned accesses;
 
+  // Accesses from the test and from the lookaside agent take turns
+  semaphore lock;
+
   function new(virtual txd_axil_if vif);
     this.vif = vif;
+    lock = new(1);
   endfunction
 
   // End the run on a register access time-out, because every later access would
@@ -42,6 +46,7 @@ class txd_axil_driver;
     bit w_done = 1'b0;
     int unsigned waited = 0;
     resp = 2'b11;
+    lock.get(1);
     while (!(aw_done && w_done)) begin
       vif.awvalid <= !aw_done && aw_delay == 0;
       vif.awaddr <= addr;
@@ -72,6 +77,7 @@ class txd_axil_driver;
     resp = vif.bresp;
     vif.bready <= 1'b0;
     accesses++;
+    lock.put(1);
   endtask
 
   task read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
@@ -79,6 +85,7 @@ class txd_axil_driver;
     int unsigned waited = 0;
     data = '0;
     resp = 2'b11;
+    lock.get(1);
     vif.arvalid <= 1'b1;
     vif.araddr <= addr;
     forever begin
@@ -103,6 +110,7 @@ class txd_axil_driver;
     resp = vif.rresp;
     vif.rready <= 1'b0;
     accesses++;
+    lock.put(1);
   endtask
 
 endclass

@@ -12,6 +12,10 @@ class txd_env;
   txd_scoreboard sb;
   txd_case cs;
 
+  // Lookaside variant: descriptors and completion rings in place of the streams
+  bit lookaside;
+  txd_lookaside_agent agent;
+
   int unsigned watchdog_cycles = 50000;
   longint unsigned max_cycles = 3_000_000;
   longint unsigned reset_release_cycle;
@@ -35,9 +39,24 @@ class txd_env;
     monitor.sb = sb;
   endfunction
 
+  // Switch the environment to the lookaside variant before start()
+  function void attach_lookaside(virtual txd_axi_if dma_vif);
+    lookaside = 1'b1;
+    sb.lookaside = 1'b1;
+    agent = new(sys, dma_vif, axil, sb);
+  endfunction
+
   // Start the components and the cycle counter
   task start();
     axil.idle();
+    if (lookaside) begin
+      fork
+        count_cycles();
+        dram.run();
+        agent.run();
+      join_none
+      return;
+    end
     fork
       count_cycles();
       dram.run();
@@ -45,6 +64,46 @@ class txd_env;
       monitor.run();
     join_none
   endtask
+
+  // Input and output progress of either variant
+  function bit in_busy();
+    return lookaside ? agent.busy() : driver.busy();
+  endfunction
+
+  function longint unsigned segments_in();
+    return lookaside ? agent.predicted : driver.segments_sent;
+  endfunction
+
+  function longint unsigned released();
+    return lookaside ? agent.segment_records : monitor.packets_seen;
+  endfunction
+
+  // The block took input: TREADY, or any DMA transfer
+  function bit input_seen();
+    return lookaside ? agent.dma_seen() : driver.ready_seen;
+  endfunction
+
+  function void drop_queued();
+    if (lookaside) agent.queue.delete();
+    else driver.queue.delete();
+  endfunction
+
+  function int unsigned queued();
+    return lookaside ? agent.queue.size() : driver.queue.size();
+  endfunction
+
+  // Assert reset with no register access of the agent under way
+  task assert_reset();
+    if (lookaside) agent.pause();
+    sys.rst_n <= 1'b0;
+  endtask
+
+  function void forget_traffic();
+    ref_model = new(mem);
+    sb.flush(ref_model);
+    driver.ready_seen = 1'b0;
+    if (lookaside) agent.reset_state();
+  endfunction
 
   task count_cycles();
     forever begin
@@ -63,11 +122,9 @@ class txd_env;
 
   // Hold reset and restart the reference model
   task reset(int unsigned cycles = 16);
-    sys.rst_n <= 1'b0;
+    assert_reset();
     clocks(cycles);
-    ref_model = new(mem);
-    sb.flush(ref_model);
-    driver.ready_seen = 1'b0;
+    forget_traffic();
     sys.rst_n <= 1'b1;
     @(posedge sys.clk);
     reset_release_cycle = tb_cycle;
@@ -126,6 +183,7 @@ class txd_env;
                                 8'(NUM_CLUSTERS)}, "CONFIG");
     tb_note($sformatf("block ready, ID 0x%08h, %0d cycles after reset", data,
                       tb_cycle - reset_release_cycle));
+    if (lookaside && agent.setup_on_ready) agent.setup_rings();
   endtask
 
   // Program slot 0 from the case and commit it
@@ -135,7 +193,7 @@ class txd_env;
     longint unsigned start;
     longint unsigned timeout;
     foreach (cs.reg_writes[i]) reg_write(cs.reg_writes[i].addr, cs.reg_writes[i].data);
-    reg_write(REG_INT_ENABLE, 32'h3FF);
+    reg_write(REG_INT_ENABLE, lookaside ? 32'hFFF : 32'h3FF);
     tb_note($sformatf("slot 0 programmed with %0d writes, committing", cs.reg_writes.size()));
 
     // Tell context reads from cache fills
@@ -145,12 +203,17 @@ class txd_env;
 
     // Commit the model first, because the input may open before the write response returns
     if (!ref_model.commit(1'b0)) tb_error("reference model refused COMMIT of slot 0");
+    if (lookaside) begin
+      if (input_seen()) tb_error("DMA transfer before the first COMMIT");
+      agent.commit_issued = 1'b1;
+      agent.predict();
+    end
     reg_write(REG_COMMIT, 32'h0);
     // Allow the first COMMIT time to clear the context array, 16 cycles a line
     timeout = 400000 + 8 * (longint'(1) << ref_model.ctx_flows[4:0]);
     start = tb_cycle;
     forever begin
-      bit was_ready = driver.ready_seen;
+      bit was_ready = input_seen();
       reg_read(REG_STATUS, status);
       if (!status[ST_ACTIVE_VALID] && was_ready) begin
         tb_error("packet input TREADY high before the first COMMIT completed");
@@ -163,6 +226,7 @@ class txd_env;
       clocks(100);
     end
     commit_done_cycle = tb_cycle;
+    if (lookaside) agent.opened = 1'b1;
     if (status[ST_ACTIVE_SLOT] !== 1'b0 || status[ST_SLOT0_STATE+:2] !== 2'(SLOT_ACTIVE) ||
         !status[ST_INPUT_OPEN] || status[ST_COMMIT_ERR]) begin
       tb_error($sformatf("STATUS 0x%08h after COMMIT of slot 0", status));
@@ -184,7 +248,8 @@ class txd_env;
   endfunction
 
   function void send(txd_seg seg);
-    driver.queue.push_back(seg);
+    if (lookaside) agent.queue.push_back(seg);
+    else driver.queue.push_back(seg);
   endfunction
 
   function void send_case();
@@ -198,16 +263,17 @@ class txd_env;
     longint unsigned seen;
     longint unsigned report = tb_cycle;
     logic [31:0] last_steps = '0;
-    tb_note($sformatf("waiting for %s: %0d segments queued", what, driver.queue.size()));
+    tb_note($sformatf("waiting for %s: %0d segments queued", what, queued()));
     forever begin
       @(posedge sys.clk);
       marks = driver.beats_sent + monitor.beats_seen + monitor.events_seen + dram.read_count +
           dram.write_count;
+      if (lookaside) marks += agent.host.read_beat_count + agent.host.write_beat_count + agent.records_seen;
       if (marks != seen) begin
         seen = marks;
         last_progress = tb_cycle;
       end
-      if (!driver.busy() && sb.pending() == 0) break;
+      if (!in_busy() && sb.pending() == 0) break;
       // A long segment can scan for a while with nothing to show outside, so count its steps too
       if (tb_cycle - last_progress > watchdog_cycles) begin
         logic [31:0] steps;
@@ -218,17 +284,18 @@ class txd_env;
           continue;
         end
         tb_error($sformatf("watchdog: no progress for %0d cycles, %0d segments queued, %0d packets and %0d events outstanding",
-                           watchdog_cycles, driver.queue.size(), sb.pending_packets, sb.pending_events));
+                           watchdog_cycles, queued(), sb.pending_packets, sb.pending_events));
         return;
       end
       if (tb_cycle - report >= 20000) begin
         report = tb_cycle;
         tb_note($sformatf("progress: %0d segments in, %0d packets and %0d events out, %0d outstanding",
-                          driver.segments_sent, monitor.packets_seen, monitor.events_seen, sb.pending()));
+                          segments_in(), released(), lookaside ? agent.event_records : monitor.events_seen,
+                          sb.pending()));
       end
     end
-    tb_note($sformatf("%s done: %0d segments, %0d packets, %0d events", what, driver.segments_sent,
-                      monitor.packets_seen, monitor.events_seen));
+    tb_note($sformatf("%s done: %0d segments, %0d packets, %0d events", what, segments_in(), released(),
+                      lookaside ? agent.event_records : monitor.events_seen));
   endtask
 
   // Compare the block's counters with the reference model's
@@ -245,6 +312,8 @@ class txd_env;
                            ref_model.counters[exact[i]]));
       end
     end
+    if (lookaside) agent.check_counters();
+
     // Every DRAM read outside the context array fills a missing L2 line
     read_counter(CNT_L2_MISSES, value);
     if (value < 32'(dram.fill_reads)) begin

@@ -7,6 +7,9 @@ class txd_exp_packet;
   bit err_any;
   longint unsigned accept_cycle;
   string what;
+  longint unsigned cookie;
+  bit len_err;
+  bit dma_err;
 endclass
 
 class txd_scoreboard;
@@ -34,6 +37,10 @@ class txd_scoreboard;
   longint unsigned busy_arrivals;
   int unsigned pending_events;
   int unsigned pending_packets;
+
+  // Lookaside variant: segments complete as records in the completion ring
+  bit lookaside;
+  longint unsigned unscanned_in;
 
   function new(txd_ref_model ref_model);
     this.ref_model = ref_model;
@@ -80,8 +87,12 @@ class txd_scoreboard;
     segments_in++;
     if (seg.length() == 0) zero_length_in++;
     if (seg.ctx_restart) ref_model.ctx_read_error(flow_id_t'(flow));
-    ref_model.segment(flow_id_t'(flow), svc_t'(seg.svc), seg.flow_start, seg.flow_end, seg.payload,
-                      seg.malformed, 1'b0, events, verdict);
+    if (lookaside && (seg.len_error || seg.dma_error)) begin
+      lookaside_unscanned(seg, events, verdict);
+    end else begin
+      ref_model.segment(flow_id_t'(flow), svc_t'(seg.svc), seg.flow_start, seg.flow_end, seg.payload,
+                        seg.malformed, 1'b0, events, verdict);
+    end
 
     foreach (events[i]) begin
       item.seq = seg.seq;
@@ -114,6 +125,9 @@ class txd_scoreboard;
     packet.user.slot = verdict.slot;
     packet.err_any = seg.err_any;
     packet.accept_cycle = tb_cycle;
+    packet.cookie = seg.cookie;
+    packet.len_err = lookaside && seg.len_error;
+    packet.dma_err = lookaside && seg.dma_error && !seg.len_error;
     exp_packets[flow].push_back(packet);
     packets_expected++;
     pending_packets++;
@@ -174,6 +188,18 @@ class txd_scoreboard;
     end
   endfunction
 
+  function void check_verdict(txd_exp_packet packet, out_tuser_t user, string what);
+    out_tuser_t expected;
+    int unsigned flow = user.flow_id;
+    expected = packet.user;
+    if (packet.err_any) expected.err = user.err;
+    if (wb_err_flows.exists(flow)) apply_write_error(flow, packet, expected, user);
+    if (user !== expected) begin
+      tb_error($sformatf("flow %0d segment %0d (%s): %s %s, expected %s", flow, packet.seq,
+                         packet.what, what, user_text(user), user_text(expected)));
+    end
+  endfunction
+
   // Check a released packet against the flow's oldest segment
   function void packet_released(logic [63:0] raw_user, byte bytes[$], int unsigned beats,
                                 longint unsigned cycle);
@@ -187,14 +213,7 @@ class txd_scoreboard;
     end
     packet = exp_packets[flow].pop_front();
     pending_packets--;
-
-    expected = packet.user;
-    if (packet.err_any) expected.err = user.err;
-    if (wb_err_flows.exists(flow)) apply_write_error(flow, packet, expected, user);
-    if (user !== expected) begin
-      tb_error($sformatf("flow %0d segment %0d (%s): TUSER %s, expected %s", flow, packet.seq,
-                         packet.what, user_text(user), user_text(expected)));
-    end
+    check_verdict(packet, user, "TUSER");
     if (bytes.size() != packet.bytes.size()) begin
       tb_error($sformatf("flow %0d segment %0d (%s): %0d bytes released, expected %0d", flow,
                          packet.seq, packet.what, bytes.size(), packet.bytes.size()));
@@ -209,6 +228,84 @@ class txd_scoreboard;
     end
     if (packet.bytes.size() == 0 && beats != 1) begin
       tb_error($sformatf("flow %0d: zero-length segment released as %0d beats", flow, beats));
+    end
+    packets_matched++;
+  endfunction
+
+  // A descriptor with a length or payload error completes unscanned
+  function void lookaside_unscanned(txd_seg seg, output ref_event_t events[$], output ref_verdict_t verdict);
+    byte none[$];
+    unscanned_in++;
+    if (seg.len_error) begin
+      // Scan nothing and keep the byte offset, as a zero-length segment outside CNT[17]
+      ref_model.segment(flow_id_t'(seg.flow_id), svc_t'(seg.svc), seg.flow_start, seg.flow_end, none,
+                        1'b0, 1'b0, events, verdict);
+      ref_model.counters[CNT_ZERO_LEN]--;
+    end else begin
+      // Advance the byte offset unscanned, as a malformed inline packet outside CNT[15]
+      ref_model.segment(flow_id_t'(seg.flow_id), svc_t'(seg.svc), seg.flow_start, seg.flow_end, seg.payload,
+                        1'b1, 1'b0, events, verdict);
+      ref_model.counters[CNT_MALFORMED]--;
+    end
+    verdict.malformed = 1'b0;
+    verdict.truncated = 1'b0;
+  endfunction
+
+  // Cookie of the flow's pending segment with this sequence number
+  function bit cookie_of(int unsigned flow, int unsigned seq, output longint unsigned cookie);
+    cookie = 0;
+    if (!exp_packets.exists(flow)) return 1'b0;
+    for (int i = 0; i < exp_packets[flow].size(); i++) begin
+      if (exp_packets[flow][i].seq == seq) begin
+        cookie = exp_packets[flow][i].cookie;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Check an event record of the completion ring
+  function void event_record_seen(event_t ev, longint unsigned cookie);
+    int unsigned flow = ev.flow_id;
+    longint unsigned expected;
+    if (exp_events.exists(flow) && exp_events[flow].size() > 0 &&
+        cookie_of(flow, exp_events[flow][0].seq, expected) && cookie !== expected) begin
+      tb_error($sformatf("event record cookie 0x%0h, expected 0x%0h: %s", cookie, expected, event_text(ev)));
+    end
+    event_seen(ev);
+  endfunction
+
+  // Check a segment record of the completion ring against the flow's oldest segment
+  function void segment_record_seen(logic [255:0] record);
+    out_tuser_t user;
+    txd_exp_packet packet;
+    int unsigned flow;
+    bit len_err = record[166];
+    bit dma_err = record[167];
+    user = '0;
+    user.flow_id = record[147:128];
+    user.match_count = record[163:148];
+    user.err = record[164];
+    user.rescan = record[165];
+    user.epoch = record[183:168];
+    user.slot = record[184];
+    flow = user.flow_id;
+    if (record[255:185] != 0) tb_error($sformatf("segment record of flow %0d has reserved bits set", flow));
+    if (!exp_packets.exists(flow) || exp_packets[flow].size() == 0) begin
+      tb_error({"unexpected segment record: ", user_text(user)});
+      return;
+    end
+    packet_started(64'(user));
+    packet = exp_packets[flow].pop_front();
+    pending_packets--;
+    check_verdict(packet, user, "segment record");
+    if (record[127:64] !== packet.cookie) begin
+      tb_error($sformatf("flow %0d segment %0d (%s): cookie 0x%0h, expected 0x%0h", flow, packet.seq,
+                         packet.what, record[127:64], packet.cookie));
+    end
+    if (len_err !== packet.len_err || dma_err !== packet.dma_err) begin
+      tb_error($sformatf("flow %0d segment %0d (%s): len_err %0d dma_err %0d, expected %0d %0d", flow,
+                         packet.seq, packet.what, len_err, dma_err, packet.len_err, packet.dma_err));
     end
     packets_matched++;
   endfunction

@@ -14,6 +14,14 @@ class txd_seg;
   bit ctx_restart;
   bit err_any;
 
+  // Descriptor fields of the lookaside variant
+  longint unsigned cookie;
+  int payload_offset = -1;
+  bit len_error;
+  longint unsigned desc_length;
+  bit dma_error;
+  longint unsigned payload_addr;
+
   // Filled in by the scoreboard
   int unsigned seq;
   longint unsigned accept_cycle;
@@ -35,8 +43,14 @@ class txd_seg;
   endfunction
 
   function string describe();
-    return $sformatf("flow %0d svc %0d start %0d end %0d len %0d", flow_id, svc, flow_start,
-                     flow_end, payload.size());
+    return $sformatf("flow %0d svc %0d start %0d end %0d len %0d%s%s", flow_id, svc, flow_start,
+                     flow_end, len_error ? desc_length : payload.size(), len_error ? " length error" : "",
+                     dma_error ? " payload read error" : "");
+  endfunction
+
+  // Length field of the descriptor
+  function longint unsigned descriptor_length();
+    return len_error ? desc_length : longint'(payload.size());
   endfunction
 
   function void fill_random(int unsigned length);

@@ -23,13 +23,16 @@ package txd_tb_pkg;
 
   `include "txd_seg.svh"
   `include "txd_axi_dram.svh"
+  `include "txd_axi_host.svh"
   `include "txd_axil_driver.svh"
   `include "txd_axis_driver.svh"
   `include "txd_out_monitor.svh"
   `include "txd_scoreboard.svh"
+  `include "txd_lookaside_agent.svh"
   `include "txd_case.svh"
   `include "txd_env.svh"
   `include "txd_test_review.svh"
+  `include "txd_test_ring.svh"
   `include "txd_test.svh"
 
 endpackage

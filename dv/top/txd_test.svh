@@ -34,15 +34,37 @@ class txd_test;
       env.monitor.ev_stall_pct = value;
     end
     if ($value$plusargs("WATCHDOG=%d", value)) env.watchdog_cycles = value;
+    if (env.lookaside) read_lookaside_knobs();
     if ($value$plusargs("MAX_CYCLES=%d", value)) env.max_cycles = value;
+  endfunction
+
+  // Host memory and ring knobs of the lookaside variant
+  function void read_lookaside_knobs();
+    int value;
+    if ($value$plusargs("IN_GAP=%d", value)) env.agent.post_gap_pct = value;
+    if ($value$plusargs("OUT_STALL=%d", value)) env.agent.consume_gap_pct = value;
+    if ($value$plusargs("HOST_LATENCY=%d", value)) env.agent.host.read_latency = value;
+    if ($value$plusargs("HOST_JITTER=%d", value)) env.agent.host.read_jitter = value;
+    if ($value$plusargs("HOST_STALL=%d", value)) begin
+      env.agent.host.ar_stall_pct = value;
+      env.agent.host.aw_stall_pct = value;
+      env.agent.host.w_stall_pct = value;
+      env.agent.host.r_gap_pct = value;
+      env.agent.host.b_gap_pct = value;
+    end
+    if ($value$plusargs("SQ_LOG2=%d", value)) env.agent.sq_log2 = value;
+    if ($value$plusargs("CQ_LOG2=%d", value)) env.agent.cq_log2 = value;
+    if ($value$plusargs("HEAD_BATCH=%d", value)) env.agent.head_batch = value;
+    if ($value$plusargs("UNALIGNED=%d", value)) env.agent.unaligned_pct = value;
   endfunction
 
   task run();
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) case_dir = {"build/cases/", name};
     env.start();
-    tb_note($sformatf("test %s, case %s, %0d clusters of %0d lanes, %0d context entries", name,
-                      case_dir, NUM_CLUSTERS, NUM_LANES, CTX_ENTRIES));
+    tb_note($sformatf("test %s on the %s variant, case %s, %0d clusters of %0d lanes, %0d context entries",
+                      name, env.lookaside ? "lookaside" : "inline", case_dir, NUM_CLUSTERS, NUM_LANES,
+                      CTX_ENTRIES));
     if (!env.load_case(case_dir)) env.finish();
     configure();
     read_knobs();
@@ -59,6 +81,9 @@ class txd_test;
       "zero_len_end": txd_test_review::run_test(env, name);
       "commit_err": txd_test_review::run_test(env, name);
       "pinned_set": txd_test_review::run_test(env, name);
+      "ring_regs", "ring_wrap", "sq_full", "cq_full", "doorbell_race", "slow_host", "unaligned",
+          "zero_len_desc", "oversize_desc", "desc_err", "payload_err", "record_err", "ring_irq":
+      txd_test_ring::run_test(env, name);
       default: begin
         bring_up();
         stimulus();
@@ -106,6 +131,26 @@ class txd_test;
       "table_error": re_check = 1'b0;
       "dr2": env.dram.read_latency = 600;
       "dr4", "dr5": env.driver.gap_pct = 0;
+      default: ;
+    endcase
+    if (env.lookaside) configure_lookaside();
+  endfunction
+
+  // The same intent on the rings: a slow host in place of output backpressure
+  function void configure_lookaside();
+    case (name)
+      "multi": env.agent.consume_gap_pct = 10;
+      "backpressure": begin
+        env.agent.cq_log2 = 4;
+        env.agent.consume_gap_pct = 30;
+        env.agent.consume_gap_max = 64;
+        env.agent.head_batch = 12;
+        env.agent.publish_idle = 100;
+        env.agent.post_gap_pct = 40;
+        env.agent.host.ar_stall_pct = 30;
+        env.agent.host.r_gap_pct = 30;
+      end
+      "parked", "same_line", "dr4", "dr5": env.agent.post_gap_pct = 0;
       default: ;
     endcase
   endfunction
@@ -379,7 +424,7 @@ class txd_test;
     env.reset();
     env.check_ready();
     env.clocks(3000);
-    if (env.driver.ready_seen) tb_error("TREADY high before any COMMIT");
+    if (env.input_seen()) tb_error(env.lookaside ? "DMA transfer before any COMMIT" : "TREADY high before any COMMIT");
     env.program_and_commit();
     env.traffic_start_cycle = tb_cycle;
     env.wait_idle();
@@ -542,10 +587,9 @@ class txd_test;
       env.send(planted_segment(f, 0, 1'b1, 1'b0, 1500, 700 + f, "GET /index.php"));
       env.send(text_segment(f, 0, 1'b0, 1'b1, "x"));
     end
-    while (env.driver.busy()) env.clocks(1);
-    if (env.monitor.packets_seen == 2 * first) tb_error("every segment was released before the COMMIT");
-    tb_note($sformatf("committing slot 1 with %0d of %0d packets released", env.monitor.packets_seen,
-                      2 * first));
+    while (env.in_busy()) env.clocks(1);
+    if (env.released() == 2 * first) tb_error("every segment was released before the COMMIT");
+    tb_note($sformatf("committing slot 1 with %0d of %0d packets released", env.released(), 2 * first));
     commit_slot1();
     for (int f = 220; f < 226; f++) begin
       env.send(planted_segment(f, 0, 1'b1, 1'b1, 300, 100, "GET /new.php"));
@@ -570,16 +614,14 @@ class txd_test;
     env.reset();
     env.check_ready();
     env.program_and_commit();
-    while (env.driver.segments_sent < env.cs.segments.size() / 3 && env.driver.busy()) env.clocks(1);
-    tb_note($sformatf("asserting reset with %0d segments sent and %0d packets out",
-                      env.driver.segments_sent, env.monitor.packets_seen));
+    while (env.segments_in() < env.cs.segments.size() / 3 && env.in_busy()) env.clocks(1);
+    tb_note($sformatf("asserting reset with %0d segments sent and %0d packets out", env.segments_in(),
+                      env.released()));
 
     // Offer the rest again after the reset as flows without a context
-    env.sys.rst_n <= 1'b0;
+    env.assert_reset();
     env.clocks(20);
-    env.ref_model = new(env.mem);
-    env.sb.flush(env.ref_model);
-    env.driver.ready_seen = 1'b0;
+    env.forget_traffic();
     env.sys.rst_n <= 1'b1;
     env.reset_release_cycle = tb_cycle + 1;
     read_done = 1'b0;
@@ -593,9 +635,14 @@ class txd_test;
     if (resp !== 2'b00) tb_error("STATUS read after reset not OKAY");
     if (!data[ST_READY]) tb_error("STATUS.ready low on the first access after reset");
     if (tb_cycle - env.reset_release_cycle > 2200 + 8) tb_error("block not ready within 2,200 cycles");
-    if (!env.driver.busy()) tb_error("no beat was offered across the reset");
+    if (env.lookaside) begin
+      if (env.queued() == 0) tb_error("no descriptor was left to post across the reset");
+      env.agent.setup_rings();
+    end else if (!env.driver.busy()) begin
+      tb_error("no beat was offered across the reset");
+    end
     env.clocks(2000);
-    if (env.driver.ready_seen) tb_error("TREADY high after reset before COMMIT");
+    if (env.input_seen()) tb_error(env.lookaside ? "DMA transfer after reset before COMMIT" : "TREADY high after reset before COMMIT");
     env.program_and_commit();
     env.wait_idle("traffic after reset");
     env.check_counters(1'b1);

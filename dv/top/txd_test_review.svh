@@ -104,7 +104,7 @@ class txd_test_review;
   endtask
 
   task wait_driver();
-    while (env.driver.busy()) env.clocks(1);
+    while (env.in_busy()) env.clocks(1);
   endtask
 
   task expect_flows(string what);
@@ -240,10 +240,10 @@ class txd_test_review;
     for (int f = first; f < first + count; f++) begin
       env.send(planted(f, 1'b0, 1'b0, $urandom_range(200, 40), $urandom_range(30), "GET /b.php"));
     end
-    sent = env.driver.segments_sent;
-    while (env.driver.segments_sent < sent + 40 && env.driver.busy()) env.clocks(1);
-    tb_note($sformatf("asserting reset with %0d packets out", env.monitor.packets_seen));
-    env.driver.queue.delete();
+    sent = env.segments_in();
+    while (env.segments_in() < sent + 40 && env.in_busy()) env.clocks(1);
+    tb_note($sformatf("asserting reset with %0d packets out", env.released()));
+    env.drop_queued();
     env.reset(20);
     env.check_ready();
     stale.delete();
@@ -337,19 +337,19 @@ class txd_test_review;
     end
     env.mem.add_error_range(line_addr_t'((bad_map >> 6) + 2), line_addr_t'((bad_map >> 6) + 2));
     env.send_case();
-    sent = env.driver.segments_sent;
-    while (env.driver.segments_sent < sent + 8 && env.driver.busy()) env.clocks(1);
+    sent = env.segments_in();
+    while (env.segments_in() < sent + 8 && env.in_busy()) env.clocks(1);
 
     // Commit slot 1 with traffic running
     program_slot(1'b1);
     env.reg_write(map_reg, bad_map[31:0]);
     env.reg_write(map_reg + 16'h4, 32'(bad_map[39:32]));
     tb_note($sformatf("committing slot 1 with group %0d's class map at 0x%0h, %0d segments sent", group,
-                      bad_map, env.driver.segments_sent));
+                      bad_map, env.segments_in()));
     commit(1'b1, 1'b0);
     env.expect_reg(REG_INT_STATUS, 32'h3 << INT_COMMIT_DONE, 32'h1 << INT_COMMIT_FAIL,
                    "INT_STATUS.commit_fail and commit_done");
-    if (!env.driver.busy()) tb_note("the traffic ended before the failed COMMIT");
+    if (!env.in_busy()) tb_note("the traffic ended before the failed COMMIT");
     for (int f = 1500; f < 1506; f++) env.send(planted(f, 1'b1, f % 2 == 1, 300, f - 1480, "passwd=GET /y.php"));
     env.wait_idle("traffic after the failed COMMIT");
     env.check_counters();
@@ -392,9 +392,9 @@ class txd_test_review;
     counted = env.ref_model.counters;
     had_saved = env.ref_model.contexts.exists(flow);
     if (had_saved) saved = env.ref_model.contexts[flow];
-    sent = env.driver.segments_sent;
+    sent = env.segments_in();
     env.send(seg);
-    while (env.driver.segments_sent == sent) env.clocks(1);
+    while (env.segments_in() == sent) env.clocks(1);
 
     // Undo the scan the model made and expect an unscanned release with err
     foreach (counted[i]) begin
