@@ -25,7 +25,7 @@ def read_lines(path):
 
 def find_tests():
     tests = {}
-    lists = sorted(glob.glob("dv/unit/*/test.list")) + glob.glob("dv/top/test.list")
+    lists = sorted(glob.glob("dv/unit/*/test.list")) + glob.glob("dv/top/test.list") + glob.glob("dv/lookaside/test.list")
     for path in lists:
         files = os.path.join(os.path.dirname(path), "files.f")
         for number, words in read_lines(path):
