@@ -610,11 +610,24 @@ class txd_test;
     logic [31:0] data;
     logic [1:0] resp;
     bit read_done;
-    env.send_case();
+    int half = env.cs.segments.size() / 2;
+    if (env.lookaside) begin
+      for (int i = 0; i < half; i++) env.send(env.cs.segments[i]);
+    end else begin
+      env.send_case();
+    end
     env.reset();
     env.check_ready();
     env.program_and_commit();
-    while (env.segments_in() < env.cs.segments.size() / 3 && env.in_busy()) env.clocks(1);
+
+    // The block takes descriptors far ahead of its scans, so on the rings hold the second half back
+    // until records come out, then queue it in the cycle of the reset
+    if (env.lookaside) begin
+      while (env.released() < 4 && env.sb.pending() != 0) env.clocks(1);
+      for (int i = half; i < env.cs.segments.size(); i++) env.send(env.cs.segments[i]);
+    end else begin
+      while (env.segments_in() < env.cs.segments.size() / 3 && env.in_busy()) env.clocks(1);
+    end
     tb_note($sformatf("asserting reset with %0d segments sent and %0d packets out", env.segments_in(),
                       env.released()));
 

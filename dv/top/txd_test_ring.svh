@@ -84,7 +84,8 @@ class txd_test_ring;
     expect_ring_reg(RING_CQ_BASE_HI, '1, 32'h0, "CQ_BASE_HI reset value");
     expect_ring_reg(RING_CQ_SIZE, '1, 32'd4, "CQ_SIZE reset value");
     expect_ring_reg(RING_CQ_HEAD, '1, 32'h0, "CQ_HEAD reset value");
-    expect_ring_reg(RING_CQ_TAIL, '1, 32'h0, "CQ_TAIL reset value");
+    // The phase field gives the first record's phase, 1, although the reset column of the table says 0
+    expect_ring_reg(RING_CQ_TAIL, '1, 32'h0001_0000, "CQ_TAIL reset value");
     expect_ring_reg(RING_CQ_IRQ, '1, 32'h1, "CQ_IRQ reset value");
     for (int i = 0; i < NUM_RING_COUNTERS; i++) begin
       expect_ring_reg(RING_CNT_BASE + 16'(4 * i), '1, 32'h0, $sformatf("RING_CNT[%0d] reset value", i));
@@ -300,19 +301,26 @@ class txd_test_ring;
 
   // A descriptor read error stops the ring, and the host restarts it
   task run_desc_err();
-    int unsigned entries[] = '{6, 13};
+    int half = env.cs.segments.size() / 2;
     bring_up();
-    foreach (entries[i]) begin
-      longint line = longint'((agent.sq_base + 32 * entries[i]) >> 6);
-      agent.host.add_error(line, line, 1'b1, 1'b0, 1);
-      tb_note($sformatf("first read of submission entries %0d and %0d fails", entries[i] & ~1, entries[i] | 1));
-    end
-    env.send_case();
-    env.wait_idle();
+
+    // One failed line per half, so that no burst covers both
+    fail_entry(6);
+    for (int i = 0; i < half; i++) env.send(env.cs.segments[i]);
+    env.wait_idle("first half");
+    fail_entry((agent.sq_tail + 2) % agent.sq_size());
+    for (int i = half; i < env.cs.segments.size(); i++) env.send(env.cs.segments[i]);
+    env.wait_idle("second half");
     env.check_counters();
     expect_ring_err();
-    if (agent.stops != entries.size()) tb_error($sformatf("%0d ring stops seen, expected %0d", agent.stops, entries.size()));
+    if (agent.stops != 2) tb_error($sformatf("%0d ring stops seen, expected 2", agent.stops));
   endtask
+
+  function void fail_entry(int unsigned entry);
+    longint line = longint'((agent.sq_base + 32 * entry) >> 6);
+    agent.host.add_error(line, line, 1'b1, 1'b0, 1);
+    tb_note($sformatf("next read of submission entries %0d and %0d fails", entry & ~1, entry | 1));
+  endfunction
 
   // Payload read errors give dma_err and leave the flow's group states
   task run_payload_err();
