@@ -734,7 +734,7 @@ Submission ring
 
 The submission ring holds 2^SQ_SIZE descriptors of 32 bytes from SQ_BASE. Entry *i* is at ``SQ_BASE + 32i``. The ring is empty when SQ_HEAD equals SQ_TAIL, so at most 2^SQ_SIZE - 1 descriptors can be posted. To post descriptors, write them at SQ_TAIL and the following entries, then write SQ_TAIL with the index after the last one, modulo the ring size. A write of SQ_TAIL with a value at or above the ring size is refused.
 
-The block fetches the posted entries in bursts and advances SQ_HEAD past each descriptor whose read has returned without error. An entry before SQ_HEAD has been read and can be written again. The block keeps fetching while SQ_TAIL differs from the entry it will read next and it has room for the descriptors. When the payload buffer, the descriptor pool or the pending-flow table is full, the block stops reading descriptors and payload until room frees, and no descriptor is dropped.
+The block fetches the posted entries in bursts of whole 64-byte lines and advances SQ_HEAD past each descriptor whose read has returned without error. A line holds two entries, so a read can also cover an entry that is not posted yet, and that entry is ignored until it is fetched again after you post it. An entry before SQ_HEAD has been read and can be written again. The block keeps fetching while SQ_TAIL differs from the entry it will read next and it has room for the descriptors. When the payload buffer, the descriptor pool or the pending-flow table is full, the block stops reading descriptors and payload until room frees, and no descriptor is dropped.
 
 .. list-table:: Descriptor
    :header-rows: 1
@@ -811,11 +811,11 @@ Every error below raises INT_STATUS bit 11 (ring_err) once and increments its co
    * - Read error on a payload burst
      - The segment is not scanned and completes in its flow's order with no event and a segment record with dma_err. Its flow flags are applied, and the flow's byte offset advances by its length, as for a malformed inline packet. RING_CNT[2] counts each such segment
    * - Write error on a completion record
-     - The record is not written again, and its ring entry is used. The block goes on with the next record. RING_CNT[3]
+     - The record is not written again, and its ring entry is used. The block goes on with the next record. RING_CNT[3]. Note that the entry keeps what it held before, which can carry the phase you expect, so treat this error as fatal for the completion ring and set the ring up again
    * - Length above 65,535
      - The payload is not read. The segment is not scanned and completes in its flow's order with no event and a segment record with len_err. Its flow flags are applied, and the flow's byte offset does not advance. It is not counted in CNT[16] or CNT[17]. RING_CNT[4]
 
-An unscanned segment leaves its flow's group states as they were, unless its flow_start restarts the flow. The segment record's err bit reports context and table errors as in the inline verdict, independently of len_err and dma_err.
+An unscanned segment leaves its flow's group states as they were, unless the segment starts the flow or moves it to the active rule set, as described under Loading a rule set. The segment record's err bit reports context and table errors as in the inline verdict, independently of len_err and dma_err.
 
 Ring registers
 ~~~~~~~~~~~~~~
