@@ -1,37 +1,35 @@
 // Lookaside host agent
 
 // Ring registers of the lookaside variant
-localparam logic [15:0] RING_SQ_BASE_LO = 16'h0200;
-localparam logic [15:0] RING_SQ_BASE_HI = 16'h0204;
-localparam logic [15:0] RING_SQ_SIZE = 16'h0208;
-localparam logic [15:0] RING_SQ_TAIL = 16'h020C;
-localparam logic [15:0] RING_SQ_HEAD = 16'h0210;
-localparam logic [15:0] RING_STATUS = 16'h0214;
-localparam logic [15:0] RING_CQ_BASE_LO = 16'h0220;
-localparam logic [15:0] RING_CQ_BASE_HI = 16'h0224;
-localparam logic [15:0] RING_CQ_SIZE = 16'h0228;
-localparam logic [15:0] RING_CQ_HEAD = 16'h022C;
-localparam logic [15:0] RING_CQ_TAIL = 16'h0230;
-localparam logic [15:0] RING_CQ_IRQ = 16'h0234;
-localparam logic [15:0] RING_CNT_BASE = 16'h0240;
+localparam logic [15:0] LA_SQ_BASE_LO = 16'h0200;
+localparam logic [15:0] LA_SQ_BASE_HI = 16'h0204;
+localparam logic [15:0] LA_SQ_SIZE = 16'h0208;
+localparam logic [15:0] LA_SQ_TAIL = 16'h020C;
+localparam logic [15:0] LA_SQ_HEAD = 16'h0210;
+localparam logic [15:0] LA_RING_STATUS = 16'h0214;
+localparam logic [15:0] LA_CQ_BASE_LO = 16'h0220;
+localparam logic [15:0] LA_CQ_BASE_HI = 16'h0224;
+localparam logic [15:0] LA_CQ_SIZE = 16'h0228;
+localparam logic [15:0] LA_CQ_HEAD = 16'h022C;
+localparam logic [15:0] LA_CQ_TAIL = 16'h0230;
+localparam logic [15:0] LA_CQ_IRQ = 16'h0234;
+localparam logic [15:0] LA_RING_CNT_BASE = 16'h0240;
 
-localparam int RS_IDLE = 0;
-localparam int RS_SQ_STOPPED = 1;
-localparam int RS_CQ_FULL = 2;
+localparam int LA_RS_IDLE = 0;
+localparam int LA_RS_SQ_STOPPED = 1;
+localparam int LA_RS_CQ_FULL = 2;
 
-localparam int RC_TAKEN = 0;
-localparam int RC_STOPS = 1;
-localparam int RC_PAYLOAD_ERR = 2;
-localparam int RC_WRITE_ERR = 3;
-localparam int RC_LEN_ERR = 4;
-localparam int RC_RECORDS = 5;
-localparam int NUM_RING_COUNTERS = 6;
+localparam int LA_RC_TAKEN = 0;
+localparam int LA_RC_STOPS = 1;
+localparam int LA_RC_PAYLOAD_ERR = 2;
+localparam int LA_RC_WRITE_ERR = 3;
+localparam int LA_RC_LEN_ERR = 4;
+localparam int LA_RC_RECORDS = 5;
+localparam int LA_NUM_RING_COUNTERS = 6;
 
-localparam int DMA_ID_DESC = 0;
-localparam int DMA_ID_PAYLOAD = 1;
-localparam int DMA_ID_RECORD = 2;
-
-localparam int MAX_DESC_LENGTH = 65535;
+localparam int LA_DMA_ID_DESC = 0;
+localparam int LA_DMA_ID_PAYLOAD = 1;
+localparam int LA_DMA_ID_RECORD = 2;
 
 class txd_lookaside_agent;
 
@@ -194,13 +192,13 @@ class txd_lookaside_agent;
   // Clear the completion ring and program both rings
   task setup_rings();
     for (int i = 0; i < cq_size() / 2; i++) host_mem.write_line(line_addr_t'((cq_base >> 6) + i), '0);
-    reg_write(RING_SQ_BASE_LO, sq_base[31:0]);
-    reg_write(RING_SQ_BASE_HI, 32'(sq_base[39:32]));
-    reg_write(RING_SQ_SIZE, 32'(sq_log2));
-    reg_write(RING_CQ_BASE_LO, cq_base[31:0]);
-    reg_write(RING_CQ_BASE_HI, 32'(cq_base[39:32]));
-    reg_write(RING_CQ_SIZE, 32'(cq_log2));
-    reg_write(RING_CQ_IRQ, cq_irq);
+    reg_write(LA_SQ_BASE_LO, sq_base[31:0]);
+    reg_write(LA_SQ_BASE_HI, 32'(sq_base[39:32]));
+    reg_write(LA_SQ_SIZE, 32'(sq_log2));
+    reg_write(LA_CQ_BASE_LO, cq_base[31:0]);
+    reg_write(LA_CQ_BASE_HI, 32'(cq_base[39:32]));
+    reg_write(LA_CQ_SIZE, 32'(cq_log2));
+    reg_write(LA_CQ_IRQ, cq_irq);
     sq_tail = 0;
     sq_head = 0;
     cq_head = 0;
@@ -299,7 +297,7 @@ class txd_lookaside_agent;
     logic [31:0] status;
     int unsigned head_before = sq_head;
     in_access = 1'b1;
-    reg_read(RING_SQ_HEAD, value);
+    reg_read(LA_SQ_HEAD, value);
     last_poll = tb_cycle;
     if (value[15:0] >= sq_size()) tb_error($sformatf("SQ_HEAD reads %0d in a ring of %0d", value[15:0], sq_size()));
     if (((value[15:0] - sq_head) & (sq_size() - 1)) > sq_outstanding()) begin
@@ -308,12 +306,12 @@ class txd_lookaside_agent;
     sq_head = value[15:0] & (sq_size() - 1);
     if (sq_head != head_before) head_moved = tb_cycle;
     if (sq_outstanding() != 0 && tb_cycle - head_moved > 4 * head_poll_cycles + 2000) begin
-      reg_read(RING_STATUS, status);
-      if (status[RS_SQ_STOPPED]) begin
+      reg_read(LA_RING_STATUS, status);
+      if (status[LA_RS_SQ_STOPPED]) begin
         stops++;
         tb_note($sformatf("submission ring stopped at entry %0d, restarting the fetch", sq_head));
         if (sq_head[0] != 1'b0) tb_error($sformatf("SQ_HEAD %0d after a stop is not the first entry of a beat", sq_head));
-        reg_write(RING_STATUS, 32'h1 << RS_SQ_STOPPED);
+        reg_write(LA_RING_STATUS, 32'h1 << LA_RS_SQ_STOPPED);
         head_moved = tb_cycle;
       end
     end
@@ -348,8 +346,8 @@ class txd_lookaside_agent;
       end
       predict();
       in_access = 1'b1;
-      if (host.read_outstanding.exists(DMA_ID_DESC) && host.read_outstanding[DMA_ID_DESC] > 0) doorbells_racing++;
-      reg_write(RING_SQ_TAIL, 32'(sq_tail));
+      if (host.read_outstanding.exists(LA_DMA_ID_DESC) && host.read_outstanding[LA_DMA_ID_DESC] > 0) doorbells_racing++;
+      reg_write(LA_SQ_TAIL, 32'(sq_tail));
       doorbells++;
       in_access = 1'b0;
       if (post_gap_pct > 0 && chance(post_gap_pct)) post_gap = $urandom_range(post_gap_max, 1);
@@ -393,7 +391,7 @@ class txd_lookaside_agent;
   task publish();
     in_access = 1'b1;
     published_total = consumed_total;
-    reg_write(RING_CQ_HEAD, 32'(cq_head));
+    reg_write(LA_CQ_HEAD, 32'(cq_head));
     unpublished = 0;
     in_access = 1'b0;
   endtask
@@ -442,11 +440,11 @@ class txd_lookaside_agent;
       txd_host_beat_t beat = host.read_beats.pop_front();
       longint unsigned addr = longint'(beat.line) << 6;
       if (!commit_issued) tb_error("DMA: read before the first COMMIT");
-      if (beat.id == DMA_ID_DESC) begin
+      if (beat.id == LA_DMA_ID_DESC) begin
         if (addr < sq_base || addr >= sq_base + 32 * sq_size()) begin
           tb_error($sformatf("DMA: descriptor read of 0x%0h outside the submission ring", addr));
         end
-      end else if (beat.id == DMA_ID_PAYLOAD) begin
+      end else if (beat.id == LA_DMA_ID_PAYLOAD) begin
         if (!payload_lines.exists(beat.line)) begin
           tb_error($sformatf("DMA: payload read of 0x%0h, which holds no posted payload", addr));
         end else if (host.line_reads[beat.line] > 1) begin
@@ -462,7 +460,7 @@ class txd_lookaside_agent;
       int unsigned expected_index = records_written & (cq_size() - 1);
       logic [255:0] record;
       if (!commit_issued) tb_error("DMA: write before the first COMMIT");
-      if (beat.id != DMA_ID_RECORD) tb_error($sformatf("DMA: write with ID %0d", beat.id));
+      if (beat.id != LA_DMA_ID_RECORD) tb_error($sformatf("DMA: write with ID %0d", beat.id));
       if (addr < cq_base || addr >= cq_base + 32 * cq_size()) begin
         tb_error($sformatf("DMA: write of 0x%0h outside the completion ring", addr));
         continue;
@@ -496,27 +494,27 @@ class txd_lookaside_agent;
   // Compare the ring counters with what the agent saw
   task check_counters();
     logic [31:0] value;
-    longint unsigned expected[NUM_RING_COUNTERS];
-    expected[RC_TAKEN] = posted;
-    expected[RC_STOPS] = stops;
-    expected[RC_PAYLOAD_ERR] = dma_errors;
-    expected[RC_WRITE_ERR] = record_write_errors;
-    expected[RC_LEN_ERR] = len_errors;
-    expected[RC_RECORDS] = records_ok;
-    for (int i = 0; i < NUM_RING_COUNTERS; i++) begin
+    longint unsigned expected[LA_NUM_RING_COUNTERS];
+    expected[LA_RC_TAKEN] = posted;
+    expected[LA_RC_STOPS] = stops;
+    expected[LA_RC_PAYLOAD_ERR] = dma_errors;
+    expected[LA_RC_WRITE_ERR] = record_write_errors;
+    expected[LA_RC_LEN_ERR] = len_errors;
+    expected[LA_RC_RECORDS] = records_ok;
+    for (int i = 0; i < LA_NUM_RING_COUNTERS; i++) begin
       axil_read_counter(i, value);
       if (value !== 32'(expected[i])) begin
         tb_error($sformatf("RING_CNT[%0d] reads %0d, expected %0d", i, value, expected[i]));
       end
     end
-    reg_read(RING_CQ_TAIL, value);
+    reg_read(LA_CQ_TAIL, value);
     if (value[15:0] !== 16'(cq_head) || value[16] !== cq_phase) begin
       tb_error($sformatf("CQ_TAIL reads entry %0d phase %0d at rest, expected entry %0d phase %0d", value[15:0],
                          value[16], cq_head, cq_phase));
     end
-    reg_read(RING_STATUS, value);
-    if (value[RS_IDLE] !== 1'b1 || value[RS_CQ_FULL] !== 1'b0) begin
-      tb_error($sformatf("RING_STATUS reads 0x%0h at rest", value));
+    reg_read(LA_RING_STATUS, value);
+    if (value[LA_RS_IDLE] !== 1'b1 || value[LA_RS_CQ_FULL] !== 1'b0) begin
+      tb_error($sformatf("LA_RING_STATUS reads 0x%0h at rest", value));
     end
     tb_note($sformatf("rings: %0d descriptors, %0d doorbells (%0d during a fetch), %0d records (%0d events), %0d wraps of the submission ring, %0d of the completion ring, %0d full-ring waits",
                       posted, doorbells, doorbells_racing, records_seen, event_records, sq_wraps, cq_wraps,
@@ -524,7 +522,7 @@ class txd_lookaside_agent;
   endtask
 
   task axil_read_counter(int index, output logic [31:0] value);
-    reg_read(RING_CNT_BASE + 16'(4 * index), value);
+    reg_read(LA_RING_CNT_BASE + 16'(4 * index), value);
   endtask
 
   task run();

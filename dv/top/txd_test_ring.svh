@@ -74,45 +74,45 @@ class txd_test_ring;
     agent.setup_on_ready = 1'b0;
     env.reset();
     env.check_ready();
-    expect_ring_reg(RING_SQ_BASE_LO, '1, 32'h0, "SQ_BASE_LO reset value");
-    expect_ring_reg(RING_SQ_BASE_HI, '1, 32'h0, "SQ_BASE_HI reset value");
-    expect_ring_reg(RING_SQ_SIZE, '1, 32'd4, "SQ_SIZE reset value");
-    expect_ring_reg(RING_SQ_TAIL, '1, 32'h0, "SQ_TAIL reset value");
-    expect_ring_reg(RING_SQ_HEAD, '1, 32'h0, "SQ_HEAD reset value");
-    expect_ring_reg(RING_STATUS, '1, 32'h1, "RING_STATUS reset value");
-    expect_ring_reg(RING_CQ_BASE_LO, '1, 32'h0, "CQ_BASE_LO reset value");
-    expect_ring_reg(RING_CQ_BASE_HI, '1, 32'h0, "CQ_BASE_HI reset value");
-    expect_ring_reg(RING_CQ_SIZE, '1, 32'd4, "CQ_SIZE reset value");
-    expect_ring_reg(RING_CQ_HEAD, '1, 32'h0, "CQ_HEAD reset value");
+    expect_ring_reg(LA_SQ_BASE_LO, '1, 32'h0, "SQ_BASE_LO reset value");
+    expect_ring_reg(LA_SQ_BASE_HI, '1, 32'h0, "SQ_BASE_HI reset value");
+    expect_ring_reg(LA_SQ_SIZE, '1, 32'd4, "SQ_SIZE reset value");
+    expect_ring_reg(LA_SQ_TAIL, '1, 32'h0, "SQ_TAIL reset value");
+    expect_ring_reg(LA_SQ_HEAD, '1, 32'h0, "SQ_HEAD reset value");
+    expect_ring_reg(LA_RING_STATUS, '1, 32'h1, "LA_RING_STATUS reset value");
+    expect_ring_reg(LA_CQ_BASE_LO, '1, 32'h0, "CQ_BASE_LO reset value");
+    expect_ring_reg(LA_CQ_BASE_HI, '1, 32'h0, "CQ_BASE_HI reset value");
+    expect_ring_reg(LA_CQ_SIZE, '1, 32'd4, "CQ_SIZE reset value");
+    expect_ring_reg(LA_CQ_HEAD, '1, 32'h0, "CQ_HEAD reset value");
     // The phase field gives the first record's phase, 1, although the reset column of the table says 0
-    expect_ring_reg(RING_CQ_TAIL, '1, 32'h0001_0000, "CQ_TAIL reset value");
-    expect_ring_reg(RING_CQ_IRQ, '1, 32'h1, "CQ_IRQ reset value");
-    for (int i = 0; i < NUM_RING_COUNTERS; i++) begin
-      expect_ring_reg(RING_CNT_BASE + 16'(4 * i), '1, 32'h0, $sformatf("RING_CNT[%0d] reset value", i));
+    expect_ring_reg(LA_CQ_TAIL, '1, 32'h0001_0000, "CQ_TAIL reset value");
+    expect_ring_reg(LA_CQ_IRQ, '1, 32'h1, "CQ_IRQ reset value");
+    for (int i = 0; i < LA_NUM_RING_COUNTERS; i++) begin
+      expect_ring_reg(LA_RING_CNT_BASE + 16'(4 * i), '1, 32'h0, $sformatf("RING_CNT[%0d] reset value", i));
     end
 
     // Refused writes leave the registers as they were
-    env.reg_write(RING_SQ_SIZE, 32'd3, 2'b10);
-    env.reg_write(RING_SQ_SIZE, 32'd17, 2'b10);
-    env.reg_write(RING_CQ_SIZE, 32'd2, 2'b10);
-    expect_ring_reg(RING_SQ_SIZE, 32'h1F, 32'd4, "SQ_SIZE after refused writes");
-    expect_ring_reg(RING_CQ_SIZE, 32'h1F, 32'd4, "CQ_SIZE after a refused write");
+    env.reg_write(LA_SQ_SIZE, 32'd3, 2'b10);
+    env.reg_write(LA_SQ_SIZE, 32'd17, 2'b10);
+    env.reg_write(LA_CQ_SIZE, 32'd2, 2'b10);
+    expect_ring_reg(LA_SQ_SIZE, 32'h1F, 32'd4, "SQ_SIZE after refused writes");
+    expect_ring_reg(LA_CQ_SIZE, 32'h1F, 32'd4, "CQ_SIZE after a refused write");
     env.expect_reg(REG_INT_STATUS, 32'h1 << INT_REG_ERR, 32'h1 << INT_REG_ERR, "reg_err after a refused ring write");
     env.reg_write(REG_INT_STATUS, 32'h1 << INT_REG_ERR);
-    env.reg_write(RING_SQ_TAIL, 32'd16, 2'b10);
-    env.reg_write(RING_CQ_HEAD, 32'd16, 2'b10);
-    env.reg_write(RING_SQ_HEAD, 32'd1, 2'b10);
-    env.reg_write(RING_CQ_TAIL, 32'd1, 2'b10);
-    env.reg_write(RING_CNT_BASE, 32'd1, 2'b10);
+    env.reg_write(LA_SQ_TAIL, 32'd16, 2'b10);
+    env.reg_write(LA_CQ_HEAD, 32'd16, 2'b10);
+    env.reg_write(LA_SQ_HEAD, 32'd1, 2'b10);
+    env.reg_write(LA_CQ_TAIL, 32'd1, 2'b10);
+    env.reg_write(LA_RING_CNT_BASE, 32'd1, 2'b10);
     env.reg_read(16'h0218, data, 2'b10);
     env.reg_read(16'h02FC, data, 2'b10);
-    expect_ring_reg(RING_SQ_TAIL, '1, 32'h0, "SQ_TAIL after a refused write");
-    expect_ring_reg(RING_CQ_HEAD, '1, 32'h0, "CQ_HEAD after a refused write");
+    expect_ring_reg(LA_SQ_TAIL, '1, 32'h0, "SQ_TAIL after a refused write");
+    expect_ring_reg(LA_CQ_HEAD, '1, 32'h0, "CQ_HEAD after a refused write");
     env.expect_reg(REG_INT_STATUS, 32'h1 << INT_REG_ERR, 32'h1 << INT_REG_ERR, "reg_err after refused ring accesses");
-    env.reg_write(RING_SQ_BASE_LO, 32'h1234_567F);
-    expect_ring_reg(RING_SQ_BASE_LO, '1, 32'h1234_5640, "SQ_BASE_LO low bits");
-    env.reg_write(RING_CQ_BASE_LO, 32'hFFFF_FFFF);
-    expect_ring_reg(RING_CQ_BASE_LO, '1, 32'hFFFF_FFC0, "CQ_BASE_LO low bits");
+    env.reg_write(LA_SQ_BASE_LO, 32'h1234_567F);
+    expect_ring_reg(LA_SQ_BASE_LO, '1, 32'h1234_5640, "SQ_BASE_LO low bits");
+    env.reg_write(LA_CQ_BASE_LO, 32'hFFFF_FFFF);
+    expect_ring_reg(LA_CQ_BASE_LO, '1, 32'hFFFF_FFC0, "CQ_BASE_LO low bits");
 
     // Set the rings up, then try the setup registers while a descriptor is outstanding
     agent.setup_rings();
@@ -120,14 +120,14 @@ class txd_test_ring;
     agent.host.read_latency = 3000;
     env.send(planted(40, 1'b1, 1'b1, 300, 100, "GET /idle.php"));
     while (agent.doorbells == 0) env.clocks(1);
-    env.reg_write(RING_SQ_BASE_LO, 32'h0, 2'b10);
-    env.reg_write(RING_CQ_SIZE, 32'(agent.cq_log2), 2'b10);
-    env.reg_write(RING_SQ_SIZE, 32'(agent.sq_log2), 2'b10);
-    expect_ring_reg(RING_STATUS, 32'h1 << RS_IDLE, 32'h0, "RING_STATUS.idle with a descriptor outstanding");
-    expect_ring_reg(RING_SQ_BASE_LO, '1, agent.sq_base[31:0], "SQ_BASE_LO after a refused write");
+    env.reg_write(LA_SQ_BASE_LO, 32'h0, 2'b10);
+    env.reg_write(LA_CQ_SIZE, 32'(agent.cq_log2), 2'b10);
+    env.reg_write(LA_SQ_SIZE, 32'(agent.sq_log2), 2'b10);
+    expect_ring_reg(LA_RING_STATUS, 32'h1 << LA_RS_IDLE, 32'h0, "LA_RING_STATUS.idle with a descriptor outstanding");
+    expect_ring_reg(LA_SQ_BASE_LO, '1, agent.sq_base[31:0], "SQ_BASE_LO after a refused write");
     env.wait_idle("one descriptor");
     env.clocks(200);
-    expect_ring_reg(RING_STATUS, '1, 32'h1, "RING_STATUS at rest");
+    expect_ring_reg(LA_RING_STATUS, '1, 32'h1, "LA_RING_STATUS at rest");
 
     // The rings can be set up again once idle
     agent.host.read_latency = 100;
@@ -147,8 +147,8 @@ class txd_test_ring;
     for (int a = 'h200; a < 'h300; a += 4) begin
       env.reg_read(16'(a), data, 2'b10);
     end
-    env.reg_write(RING_SQ_TAIL, 32'd1, 2'b10);
-    env.reg_write(RING_CQ_HEAD, 32'd1, 2'b10);
+    env.reg_write(LA_SQ_TAIL, 32'd1, 2'b10);
+    env.reg_write(LA_CQ_HEAD, 32'd1, 2'b10);
     env.expect_reg(REG_INT_STATUS, 32'h1 << INT_REG_ERR, 32'h1 << INT_REG_ERR, "reg_err after ring window accesses");
     env.program_and_commit();
     env.send_case();
@@ -190,14 +190,14 @@ class txd_test_ring;
     env.send_case();
     while (env.in_busy() || env.sb.pending() != 0) begin
       env.clocks(50);
-      env.reg_read(RING_STATUS, status);
-      if (status[RS_CQ_FULL]) full_reads++;
+      env.reg_read(LA_RING_STATUS, status);
+      if (status[LA_RS_CQ_FULL]) full_reads++;
       if (tb_cycle - env.traffic_start_cycle > 2_000_000) break;
     end
     env.wait_idle();
     env.check_counters();
-    tb_note($sformatf("RING_STATUS.cq_full read as 1 %0d times", full_reads));
-    if (full_reads == 0) tb_error("RING_STATUS.cq_full never read as 1");
+    tb_note($sformatf("LA_RING_STATUS.cq_full read as 1 %0d times", full_reads));
+    if (full_reads == 0) tb_error("LA_RING_STATUS.cq_full never read as 1");
   endtask
 
   // One doorbell per descriptor, written while earlier bursts are fetched
@@ -395,6 +395,10 @@ class txd_test_ring;
     send_and_lose(text_seg(flow, 1'b0, 1'b0, "abc"), 1'b0);
     env.send(text_seg(flow, 1'b0, 1'b1, "def"));
     env.wait_idle("lost segment record");
+
+    // Set the completion ring up again, as the interface document advises after a write error
+    agent.pause();
+    agent.setup_rings();
     env.send_case();
     env.wait_idle();
     env.check_counters();
@@ -419,14 +423,14 @@ class txd_test_ring;
 
     // Time trigger alone
     env.reg_write(REG_INT_STATUS, 32'h1 << INT_RING);
-    env.reg_write(RING_CQ_IRQ, {16'd4, 16'd0});
+    env.reg_write(LA_CQ_IRQ, {16'd4, 16'd0});
     env.send(text_seg(900, 1'b0, 1'b0, "y"));
     env.wait_idle("one record");
     env.clocks(400);
     env.expect_reg(REG_INT_STATUS, 32'h1 << INT_RING, 32'h1 << INT_RING, "INT_STATUS.ring after 4 x 64 cycles");
 
     // Both triggers off
-    env.reg_write(RING_CQ_IRQ, 32'h0);
+    env.reg_write(LA_CQ_IRQ, 32'h0);
     env.reg_write(REG_INT_STATUS, 32'h1 << INT_RING);
     env.send(text_seg(900, 1'b0, 1'b1, "passwd="));
     env.wait_idle("records with no trigger");
