@@ -107,6 +107,7 @@ class txd_lookaside_agent;
   longint unsigned records_ok;
   longint unsigned payload_lines_expected;
   longint unsigned payload_lines_read;
+  // Writes that left no entry free for the CQ_HEAD the host had written
   longint unsigned cq_full_seen;
   longint unsigned activity_base;
 
@@ -150,7 +151,15 @@ class txd_lookaside_agent;
     published_total = 0;
     posted = 0;
     predicted = 0;
+    doorbells = 0;
+    doorbells_racing = 0;
+    full_seen = 0;
+    sq_wraps = 0;
+    cq_wraps = 0;
     records_seen = 0;
+    event_records = 0;
+    segment_records = 0;
+    cq_full_seen = 0;
     lost_records = 0;
     stops = 0;
     len_errors = 0;
@@ -488,6 +497,7 @@ class txd_lookaside_agent;
       if (beat.err) record_write_errors++;
       else records_ok++;
       records_written++;
+      if (records_written == published_total + cq_size() - 1) cq_full_seen++;
     end
   endfunction
 
@@ -514,11 +524,11 @@ class txd_lookaside_agent;
     end
     reg_read(LA_RING_STATUS, value);
     if (value[LA_RS_IDLE] !== 1'b1 || value[LA_RS_CQ_FULL] !== 1'b0) begin
-      tb_error($sformatf("LA_RING_STATUS reads 0x%0h at rest", value));
+      tb_error($sformatf("RING_STATUS reads 0x%0h at rest", value));
     end
-    tb_note($sformatf("rings: %0d descriptors, %0d doorbells (%0d during a fetch), %0d records (%0d events), %0d wraps of the submission ring, %0d of the completion ring, %0d full-ring waits",
+    tb_note($sformatf("rings: %0d descriptors, %0d doorbells (%0d during a fetch), %0d records (%0d events), %0d wraps of the submission ring, %0d of the completion ring, %0d cycles with the submission ring full, %0d records that filled the completion ring",
                       posted, doorbells, doorbells_racing, records_seen, event_records, sq_wraps, cq_wraps,
-                      full_seen));
+                      full_seen, cq_full_seen));
   endtask
 
   task axil_read_counter(int index, output logic [31:0] value);

@@ -144,8 +144,8 @@ class txd_test;
         env.agent.cq_log2 = 4;
         env.agent.consume_gap_pct = 30;
         env.agent.consume_gap_max = 64;
-        env.agent.head_batch = 12;
-        env.agent.publish_idle = 100;
+        env.agent.head_batch = 32;
+        env.agent.publish_idle = 2000;
         env.agent.post_gap_pct = 40;
         env.agent.host.ar_stall_pct = 30;
         env.agent.host.r_gap_pct = 30;
@@ -223,6 +223,9 @@ class txd_test;
                           value, env.dram.write_errors, env.sb.write_error_verdicts));
         env.expect_reg(REG_INT_STATUS, 32'h1 << INT_CTX_WRITE_ERR, 32'h1 << INT_CTX_WRITE_ERR,
                        "INT_STATUS.ctx_write_err");
+      end
+      "backpressure": begin
+        if (env.lookaside && env.agent.cq_full_seen == 0) tb_error("the slow host never let the completion ring fill");
       end
       "zero_len": begin
         if (env.sb.zero_length_in == 0) tb_error("the case has no zero-length segment");

@@ -79,7 +79,7 @@ class txd_test_ring;
     expect_ring_reg(LA_SQ_SIZE, '1, 32'd4, "SQ_SIZE reset value");
     expect_ring_reg(LA_SQ_TAIL, '1, 32'h0, "SQ_TAIL reset value");
     expect_ring_reg(LA_SQ_HEAD, '1, 32'h0, "SQ_HEAD reset value");
-    expect_ring_reg(LA_RING_STATUS, '1, 32'h1, "LA_RING_STATUS reset value");
+    expect_ring_reg(LA_RING_STATUS, '1, 32'h1, "RING_STATUS reset value");
     expect_ring_reg(LA_CQ_BASE_LO, '1, 32'h0, "CQ_BASE_LO reset value");
     expect_ring_reg(LA_CQ_BASE_HI, '1, 32'h0, "CQ_BASE_HI reset value");
     expect_ring_reg(LA_CQ_SIZE, '1, 32'd4, "CQ_SIZE reset value");
@@ -123,11 +123,11 @@ class txd_test_ring;
     env.reg_write(LA_SQ_BASE_LO, 32'h0, 2'b10);
     env.reg_write(LA_CQ_SIZE, 32'(agent.cq_log2), 2'b10);
     env.reg_write(LA_SQ_SIZE, 32'(agent.sq_log2), 2'b10);
-    expect_ring_reg(LA_RING_STATUS, 32'h1 << LA_RS_IDLE, 32'h0, "LA_RING_STATUS.idle with a descriptor outstanding");
+    expect_ring_reg(LA_RING_STATUS, 32'h1 << LA_RS_IDLE, 32'h0, "RING_STATUS.idle with a descriptor outstanding");
     expect_ring_reg(LA_SQ_BASE_LO, '1, agent.sq_base[31:0], "SQ_BASE_LO after a refused write");
     env.wait_idle("one descriptor");
     env.clocks(200);
-    expect_ring_reg(LA_RING_STATUS, '1, 32'h1, "LA_RING_STATUS at rest");
+    expect_ring_reg(LA_RING_STATUS, '1, 32'h1, "RING_STATUS at rest");
 
     // The rings can be set up again once idle
     agent.host.read_latency = 100;
@@ -196,8 +196,9 @@ class txd_test_ring;
     end
     env.wait_idle();
     env.check_counters();
-    tb_note($sformatf("LA_RING_STATUS.cq_full read as 1 %0d times", full_reads));
-    if (full_reads == 0) tb_error("LA_RING_STATUS.cq_full never read as 1");
+    tb_note($sformatf("RING_STATUS.cq_full read as 1 %0d times", full_reads));
+    if (full_reads == 0) tb_error("RING_STATUS.cq_full never read as 1");
+    if (agent.cq_full_seen == 0) tb_error("no record filled the completion ring");
   endtask
 
   // One doorbell per descriptor, written while earlier bursts are fetched
