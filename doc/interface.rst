@@ -898,7 +898,7 @@ The lookaside variant maps these registers in the window from 0x0200 to 0x02FF. 
    * - 0x0230
      - CQ_TAIL
      - RO
-     - 0
+     - 0x00010000
      - [15:0] next entry the block will write, [16] phase of that record
    * - 0x0234
      - CQ_IRQ
