@@ -5,4 +5,4 @@ dv/top/txd_ref_pkg.sv
 dv/top/txd_tb_if.sv
 dv/top/txd_tb_pkg.sv
 dv/unit/dma/tb_dma.sv
-dv/unit/dma/tb_lookaside.sv
+dv/unit/dma/tb_dma_top.sv

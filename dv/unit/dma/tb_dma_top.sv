@@ -1,6 +1,6 @@
 // Lookaside top-level smoke testbench
 
-module tb_lookaside;
+module tb_dma_top;
   import txd_pkg::*;
   import txd_regs_pkg::*;
   import txd_dma_pkg::*;
