@@ -18,7 +18,10 @@ BUILD := build
 
 .PHONY: ci lint test elab model formal mutants mutants-ci tools clean cases selftest synth
 
-ci: lint test elab mutants-ci
+# Lint and elaboration run beside the tests, and the mutants after them
+ci:
+	@rc=0; $(MAKE) --no-print-directory -k -j 5 lint elab test || rc=1; \
+	$(MAKE) --no-print-directory mutants-ci || rc=1; exit $$rc
 
 # Lint each shipped build
 lint: $(addprefix lint-,$(TOPS))

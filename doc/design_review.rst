@@ -107,7 +107,7 @@ Second reading
      - Contexts held by write errors fill every way of a set, the flows that map to it wait, their segments fill the payload buffer and all traffic stops.
      - high
      - A segment whose context set is held entirely by write errors is released unscanned, in order, with err.
-     - ``fcm_ctx_write_err_set``; ``top_pinned_set`` fails today, because the refused segment's start record takes the context index of a held flow and resets that flow's merge state
+     - ``fcm_ctx_write_err_set``, ``top_pinned_set``
 
 Review of the hot-row amendment
 -------------------------------
