@@ -54,44 +54,56 @@ These are built and run in the tests listed under Results:
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test` and `make elab`. `.ci/run` installs what is missing and calls it.
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab` and `make mutants-ci`. `.ci/run` installs what is missing and calls it.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
-| `make test` | Every unit and top-level test (`ONLY="name ..."` picks some, `J=n` sets the parallel runs) |
-| `make elab` | The synthesis tool's check for latches, loops and bad drivers |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds |
+| `make test` | Every unit and top-level test of both variants (`ONLY="name ..."` picks some, `J=n` sets the parallel runs) |
+| `make elab` | The synthesis tool's check of both builds for latches, loops and bad drivers |
+| `make mutants-ci` | The planted faults of the units listed as in CI in `dv/mutants/mutants.tsv`, each against its test |
+| `make synth` | Synthesis of every shipped build at full size for ASAP7 at the slow corner, outside CI; its summary goes to `syn/results_<top>.txt` |
 | `make model` | The Murphi models (needs the `rumur` package), outside CI |
 | `make formal` | The SymbiYosys proofs, outside CI |
-| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, outside CI |
+| `make mutants` | Every planted fault of the mutant table, outside CI |
 
-The simulator, synthesis tool and their versions are described in `tools/README.rst`.
+The unit tests and most top-level tests use one cluster of 32 lanes. The target tests, `top_progress` and the synthesis use the full size. The simulator, synthesis tool and their versions are described in `tools/README.rst`.
 
 ## Results
 
-Each figure was measured by the make target named beside it, with one cluster of 32 lanes.
+Each figure was measured by the make target named beside it.
 
-| Figure | Result | Target | Measured by |
-|---|---|---|---|
-| Lane utilization, L1-resident tables | 72.4% useful, 89.5% of issue slots used | 70% useful | `make test ONLY=cluster_utilization` |
-| Longest wait of a ready thread for issue | 53 cycles | 4,096 cycles | `make test ONLY=cluster_utilization` |
-| Warp slot loop, S0 to next S0 without a switch-out | 6 cycles at least | 6 cycles | `make test ONLY=cluster_same_line` |
-| Match unit intake | 0.98 records per offered cycle | 1 per cycle | `make test ONLY=match_intake_rate` |
-| Throughput on the top level | not measured yet | 62.5 useful steps per cycle | |
+| Figure | Result | Target | Build | Measured by |
+|---|---|---|---|---|
+| Throughput, 32K-state groups, 200-cycle DRAM | 9.97 useful steps per cycle (15.9 Gb/s) | 62.5 steps per cycle | full size | `make test ONLY=top_throughput_full TEST_TIMEOUT=3600` |
+| Lane utilization, regex tables that fit in L1 | 61.6% of issue slots useful (78.8 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=3600` |
+| The same with 8 groups mixed | 61.0% | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=3600` |
+| Lane utilization, the same tables fed to one cluster | 79.0% useful | 70% | 1 cluster | `make test ONLY=cluster_hot_util` |
+| The same with 8 groups, and with both slots | 78.7%, 79.6% | 70% | 1 cluster | `make test ONLY="cluster_hot_groups8 cluster_hot_two_slots"` |
+| Longest wait of a ready thread for issue, random backpressure | 2 cycles (mean 1.0) | 4,096 cycles | full size | `make test ONLY=top_progress` |
+| Warp slot loop, S0 to next S0 without a switch-out | 6 cycles at least | 6 cycles | 1 cluster | `make test ONLY=cluster_same_line` |
+| Thread creation per cycle with work, context manager | 1.25 (two clusters), 1.22 (four) | 1 | unit | `make test ONLY="fcm_ctx_rate fcm_ctx_rate_four"` |
+| Match unit intake per offered cycle | 1.000, and 1.005 with every flow in one bank | 1 | unit | `make test ONLY="match_intake_rate match_one_bank"` |
+| Lookaside payload into the ingress, 200-cycle host memory | 36.1 bytes per cycle | 31.25 | unit | `make test ONLY=dma_rate` |
+| Synthesis of the whole inline top, slow corner | worst setup slack -53 ps by the layout estimate; 3.25 mm2 (1.58 mm2 of it in 6,388 macros), 11.6 M cells, 2.79 M flops | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
 
-`make model` passes its three models, as described in `doc/protocol_models.rst`. `make formal` passes every proof and every cover but one, as described in `doc/verification.rst`. Of the 28 rows of the mutant table, 21 are killed by their tests, 2 are proved equivalent with eqy, 2 are waived with their reasons and 3 survive (see below).
+`make model` passes its three models, as described in `doc/protocol_models.rst`; they were not rerun after the context manager moved its way state into RAMs, whose fetch and write-back rules are unchanged. `make formal` passed every proof and every cover but one when it was last run in full, as described in `doc/verification.rst`. For this build the MSHR, address-stage, allocation and new hot-row arbitration proofs were rerun and pass; the lane-queue and scheduler proofs, whose units did not change, were not. Of the 30 rows of the mutant table, 22 are killed by their tests, 3 are proved equivalent with eqy (M10, M30, M32), 2 are waived with their reasons (M05, M33) and 3 survive (see below).
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
-- The lookaside variant is specified in `doc/interface.rst` but not built.
-- The throughput target and the top-level lane utilization are not measured yet, and the four-cluster build is linted and elaborated but not simulated.
-- With L1-resident tables and mostly non-matching traffic, start-state rows concentrate on few L1 banks and can cap lane utilization below the target. The proposed per-lane copy of the start-state rows is not built.
-- `top_pinned_set` fails: a segment refused because every way of its context set is held by write errors sends its start record with the context index of way 0, which resets that flow's merge state, so the held flow's next segment is not released until another one arrives.
-- The flow context manager creates 0.88 to 0.91 threads per cycle (`fcm_ctx_rate`), below one request per cycle through the context pipeline.
-- With pending lists, the ingress sustains 0.56 arrivals per cycle, and the match unit takes 0.89 records per cycle when every flow falls in one of its two banks.
-- Mutants M16 (context manager), M23 (ingress) and M24 (payload buffer) survive their tests and have no equivalence proof yet, so the rows of those units are not in CI. The row of the AXI master (M30) is proved equivalent but its proof takes about 15 minutes, so it is not in CI either. Two rows that did not build were removed and are not yet replaced by a new draw.
+- Throughput is missed at full size (`top_throughput_full`, 9.97 of 62.5 useful steps per cycle, measured on two builds). With 32K-state groups, 28 to 31 of the 32 MSHRs of each cluster stay busy at about 110 cycles per fill, the traffic needs about 0.02 DRAM line reads per step (about 82 bytes per cycle at the target, twice the 41 bytes per cycle budget), and finished threads then wait for their flow's other group while the payload buffer fills. More misses in flight per cluster, a shorter L2 path and a decision on the traffic's miss profile are open.
+- Lane utilization is missed at full size (`top_utilization_full` 61.6%, `top_utilization_mix_full` 61.0%, measured on two builds). The payload buffer stays full (468 of 512 KiB) with the input held 36% of the time, about 780 threads are resident and the warps average about 20 lanes over eight slots, so each thread steps every 8.4 cycles instead of 6. One cluster fed directly reaches 79%.
+- The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, where 70% is out of reach, so they report figures but claim nothing.
+- The target tests do not run on the lookaside variant yet, and the four-cluster lookaside build is linted and elaborated but not simulated.
+- The statistics counters by stall cause (output held, no ready warp, L2 MSHRs full, DRAM read tags exhausted) and the hot-row hit counter are not built.
+- Mutants M16 (context manager), M23 (ingress) and M24 (payload buffer) survive their tests and have no equivalence proof yet, so the rows of those units are not in CI. The row of the AXI master (M30) is proved equivalent, but its proof takes about 15 minutes, so it is not in CI either.
 - Line and branch coverage are not measured, and the formal proofs are not part of CI.
-- In `make formal`, the scheduler's cover of a slot that waits exactly seven cycles is no longer reached within its depth of 20 (nor 31) since a slot may issue again right after its write-back. The bound itself is still proved; whether the bound can be tightened is not yet checked.
-- There is no `make synth` or `make pnr` yet, the RAM wrappers are not mapped to the PDK's macros, and no timing of the block is reported.
+- In `make formal`, the scheduler's cover of a slot that waits exactly seven cycles is not reached within its depth since a slot may issue again right after its write-back. The bound itself is proved.
+- `make synth` misses the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, after two runs (the first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster). The worst paths run from the lane queue's fetch candidate into the operand collector, and from the transition pipeline's result and wake registers across its border (18 to 20 ps short). Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
+- The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 629,000 flops, and the whole block 2.79 million.
+- There is no `make pnr` yet.
+- With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
+- The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
+- The lookaside payload player loses one cycle per segment whose payload address is not 64-byte aligned.
