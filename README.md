@@ -67,7 +67,7 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab` 
 | `make formal` | The SymbiYosys proofs, outside CI |
 | `make mutants` | Every planted fault of the mutant table, outside CI |
 
-The unit tests and most top-level tests use one cluster of 32 lanes. The target tests, `top_progress` and the synthesis use the full size. The simulator, synthesis tool and their versions are described in `tools/README.rst`.
+On eight cores `.ci/run` took about 34 minutes, of which the 188 tests take about 25. The unit tests and most top-level tests use one cluster of 32 lanes. The target tests, `top_progress` and the synthesis use the full size. The simulator, synthesis tool and their versions are described in `tools/README.rst`.
 
 ## Results
 
