@@ -5,6 +5,10 @@ SIM_THREADS ?= 1
 SIM_CMD = poppy sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
   --timescale 1ns/1ps -f {files} --top {top} --seed {seed} {args}
 
+# Tests of the same sources and options share one compiled image. The mutants
+# build copies of their own, so they compile afresh.
+SIM_TEST_CMD = $(SIM_CMD) --cache $(BUILD)/simcache
+
 # Synthesis lint: refuses latches, loops, undriven and multiply driven nets
 ELAB_OPTS ?=
 ELAB = gatesyn lint --top $(1) --rules chip --no-latches $(ELAB_OPTS) -f $(2)
