@@ -45,7 +45,7 @@ selftest:
 test: selftest
 	$(MAKE) --no-print-directory -j $(J) cases
 	$(PYTHON) dv/run_tests.py -j $(J) --timeout $(TEST_TIMEOUT) \
-	  --sim '$(SIM_CMD)' $(if $(ONLY),--only $(ONLY))
+	  --sim '$(SIM_TEST_CMD)' $(if $(ONLY),--only $(ONLY))
 
 # Check each shipped build for latches, loops and bad drivers
 elab: $(addprefix elab-,$(TOPS))
@@ -123,4 +123,4 @@ tools:
 	$(TOOL_VERSIONS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/model $(BUILD)/cases $(BUILD)/mutants
+	rm -rf $(BUILD)/test $(BUILD)/simcache $(BUILD)/model $(BUILD)/cases $(BUILD)/mutants

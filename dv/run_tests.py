@@ -121,23 +121,56 @@ def main():
         tests = {name: test for name, test in tests.items() if not test["by_name"]}
     print(f"running {len(tests)} tests, {options.j} at a time")
 
+    # Start one test of each build first, so that the others reuse its image
+    def build_key(test):
+        return (test["top"], test["files"], tuple(arg for arg in test["args"] if arg.startswith("+define+")))
+
+    waiting = list(tests.values())
+    built = set()
+    leaders = set()
+    for test in waiting:
+        key = build_key(test)
+        if key not in leaders:
+            leaders.add(key)
+            test["leader"] = True
+    waiting.sort(key=lambda test: not test.get("leader"))
+    compiling = set()
+
+    def next_test():
+        for test in waiting:
+            key = build_key(test)
+            if key in built or (test.get("leader") and key not in compiling):
+                waiting.remove(test)
+                compiling.add(key)
+                return test
+        return None
+
     # Run and report as each ends
     passed = failed = known_failing = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.j)) as pool:
-        jobs = {pool.submit(run, test, options.sim, options.timeout): name for name, test in tests.items()}
-        for job in concurrent.futures.as_completed(jobs):
-            name = jobs[job]
-            reason, log, seconds = job.result()
-            if reason is None:
-                passed += 1
-                note = ", listed as failing: trim known_failing.list" if name in known else ""
-                print(f"PASS  {name} ({seconds:.1f} s{note})", flush=True)
-            elif name in known:
-                known_failing += 1
-                print(f"KNOWN {name}: {reason} ({known[name]}); {log}", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {name}: {reason}; {log}", flush=True)
+        jobs = {}
+        while waiting or jobs:
+            while len(jobs) < max(1, options.j):
+                test = next_test()
+                if test is None:
+                    break
+                jobs[pool.submit(run, test, options.sim, options.timeout)] = test
+            done, _ = concurrent.futures.wait(jobs, return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                test = jobs.pop(job)
+                name = test["name"]
+                built.add(build_key(test))
+                reason, log, seconds = job.result()
+                if reason is None:
+                    passed += 1
+                    note = ", listed as failing: trim known_failing.list" if name in known else ""
+                    print(f"PASS  {name} ({seconds:.1f} s{note})", flush=True)
+                elif name in known:
+                    known_failing += 1
+                    print(f"KNOWN {name}: {reason} ({known[name]}); {log}", flush=True)
+                else:
+                    failed += 1
+                    print(f"FAIL  {name}: {reason}; {log}", flush=True)
 
     if len(tests) == 0:
         print("no test ran")
