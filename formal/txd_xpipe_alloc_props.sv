@@ -24,6 +24,10 @@ module txd_xpipe_alloc_props (
   always_comb begin
     if (started_r && reset_seen_r) assert (!alloc_valid);
   end
+`else
+  a_no_alloc_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !alloc_valid)
+  else $error("txd_xpipe_alloc_props: MSHR taken in the cycle after reset");
 `endif
 
 endmodule

@@ -40,4 +40,5 @@ formal/txd_xpipe_addr_props.sv
 formal/txd_lane_queue_props.sv
 formal/txd_warp_sched_props.sv
 formal/txd_hot_arb_props.sv
+formal/txd_xpipe_alloc_props.sv
 dv/unit/cluster/tb_cluster.sv
