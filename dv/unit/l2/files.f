@@ -19,4 +19,5 @@ rtl/lib/txd_ram_1rw.sv
 rtl/lib/txd_ram_1r1w.sv
 rtl/l2/txd_l2_bank.sv
 rtl/l2/txd_l2.sv
+formal/txd_l2_bank_props.sv
 dv/unit/l2/tb_l2.sv

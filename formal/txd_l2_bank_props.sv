@@ -1,0 +1,309 @@
+// L2 bank request and MSHR properties
+
+module txd_l2_bank_props
+  import txd_pkg::*;
+#(
+    parameter int PORT_W = 3,
+    parameter int WAITERS = 32,
+    parameter int RESP_DEPTH = 8,
+    localparam int MSHR_W = $clog2(L2_MSHRS),
+    localparam int WAITER_W = $clog2(WAITERS)
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_req_valid,
+    input logic                      o_req_ready,
+    input l2_req_t                   i_req,
+    input logic     [    PORT_W-1:0] i_req_port,
+    input logic                      o_mem_rd_valid,
+    input logic                      i_mem_rd_ready,
+    input mem_rd_req_t               o_mem_rd,
+    input logic                      i_mem_rd_resp_valid,
+    input logic                      o_mem_rd_resp_ready,
+    input mem_rd_resp_t              i_mem_rd_resp,
+    input logic                      s1_valid,
+    input logic     [           1:0] s1_kind,
+    input logic                      s2_valid,
+    input logic     [           1:0] s2_kind,
+    input logic                      s2_hit,
+    input logic                      s3_valid,
+    input logic     [           1:0] s3_kind,
+    input logic                      s3_hit,
+    input logic     [  L2_MSHRS-1:0] mshr_busy,
+    input logic                      mshr_alloc,
+    input logic     [    MSHR_W-1:0] mshr_free_idx,
+    input logic                      mshr_merge,
+    input logic     [    MSHR_W-1:0] mshr_hit_idx,
+    input logic     [   WAITERS-1:0] waiter_free,
+    input logic     [           2:0] fill_state,
+    input logic     [    MSHR_W-1:0] fill_mshr,
+    input logic                      fill_answer_go,
+    input logic     [  WAITER_W-1:0] fill_cur,
+    input logic     [  WAITER_W-1:0] fill_tail,
+    input logic                      resp_q_push,
+    input logic     [    PORT_W-1:0] resp_q_port,
+    input req_tag_t                  resp_q_tag
+);
+
+  localparam logic [1:0] OP_LOOKUP = 2'd0;
+  localparam logic [1:0] OP_ANSWER = 2'd2;
+  localparam logic [2:0] FILL_IDLE = 3'd0;
+  localparam logic [2:0] FILL_INSTALL = 3'd1;
+  localparam logic [2:0] FILL_WAIT = 3'd2;
+  localparam logic [2:0] FILL_LIST = 3'd3;
+  localparam logic [2:0] FILL_ANSWER = 3'd4;
+  localparam int COUNT_W = $clog2(WAITERS + RESP_DEPTH + 8);
+
+  // The proof tracks two tag bits and assumes the others zero, so the
+  // request record stays small
+`ifdef FORMAL
+  localparam int KEY_TAG_W = 2;
+`else
+  localparam int KEY_TAG_W = REQ_TAG_W;
+`endif
+  localparam int KEY_W = PORT_W + KEY_TAG_W;
+
+  // Transfers
+  logic                 req_take;
+  logic     [KEY_W-1:0] req_key;
+  logic     [KEY_W-1:0] push_key;
+  logic                 rd_take;
+  logic    [MSHR_W-1:0] rd_id;
+  logic                 fill_take;
+  logic    [MSHR_W-1:0] fill_id;
+  logic                 fill_owner;
+
+  assign req_take = i_req_valid && o_req_ready;
+  assign req_key = {i_req_port, i_req.tag[KEY_TAG_W-1:0]};
+  assign push_key = {resp_q_port, resp_q_tag[KEY_TAG_W-1:0]};
+  assign rd_take = o_mem_rd_valid && i_mem_rd_ready;
+  assign rd_id = MSHR_W'(o_mem_rd.tag);
+  assign fill_take = i_mem_rd_resp_valid && o_mem_rd_resp_ready;
+  assign fill_id = MSHR_W'(i_mem_rd_resp.tag);
+  assign fill_owner = fill_state == FILL_INSTALL || fill_state == FILL_WAIT
+      || fill_state == FILL_LIST;
+
+  // Track requests asked and not yet answered
+  logic [2**KEY_W-1:0] asked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      asked_r <= '0;
+    end else begin
+      if (resp_q_push) asked_r[push_key] <= 1'b0;
+      if (req_take) asked_r[req_key] <= 1'b1;
+    end
+  end
+
+  // Count requests between acceptance and the push of their answer
+  logic [COUNT_W-1:0] owed_r;
+  logic [COUNT_W-1:0] held_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + COUNT_W'(req_take) - COUNT_W'(resp_q_push);
+    end
+  end
+
+  // Count the requests the bank holds in its stages and waiter lists
+  always_comb begin
+    held_now = COUNT_W'(s1_valid && (s1_kind == OP_LOOKUP || s1_kind == OP_ANSWER))
+        + COUNT_W'(s2_valid && (s2_kind == OP_ANSWER || s2_kind == OP_LOOKUP))
+        + COUNT_W'(s3_valid && (s3_kind == OP_ANSWER || (s3_kind == OP_LOOKUP && s3_hit)));
+    for (int k = 0; k < WAITERS; k++) begin
+      held_now += COUNT_W'(!waiter_free[k]);
+    end
+  end
+
+  // Track each MSHR's DRAM read: owed from allocation to its request,
+  // out from the request to its fill
+  logic [L2_MSHRS-1:0] read_owed_r;
+  logic [L2_MSHRS-1:0] read_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_owed_r <= '0;
+      read_out_r  <= '0;
+    end else begin
+      if (rd_take) begin
+        read_owed_r[rd_id] <= 1'b0;
+        read_out_r[rd_id]  <= 1'b1;
+      end
+      if (fill_take) read_out_r[fill_id] <= 1'b0;
+      if (mshr_alloc) read_owed_r[mshr_free_idx] <= 1'b1;
+    end
+  end
+
+  // Count the waiters of each MSHR and the answers of the fill
+  logic [WAITER_W:0] waiters_r[L2_MSHRS];
+  logic [WAITER_W:0] fill_owed_r;
+  logic [WAITER_W:0] fill_sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int m = 0; m < L2_MSHRS; m++) begin
+        waiters_r[m] <= '0;
+      end
+      fill_owed_r <= '0;
+      fill_sent_r <= '0;
+    end else begin
+      if (mshr_alloc) waiters_r[mshr_free_idx] <= (WAITER_W + 1)'(1);
+      if (mshr_merge) waiters_r[mshr_hit_idx] <= waiters_r[mshr_hit_idx] + 1'b1;
+      if (fill_state == FILL_LIST) begin
+        fill_owed_r <= waiters_r[fill_mshr];
+        fill_sent_r <= '0;
+      end else if (fill_answer_go) begin
+        fill_sent_r <= fill_sent_r + 1'b1;
+      end
+    end
+  end
+
+  // Property terms
+  logic env_req_ok;
+  logic env_fill_ok;
+  logic answer_ok;
+  logic count_ok;
+  logic read_ok;
+  logic owner_ok;
+  logic fill_ok;
+  logic fill_done;
+
+  always_comb begin
+    env_req_ok = !req_take || !asked_r[req_key];
+    env_fill_ok = !i_mem_rd_resp_valid
+        || (int'(i_mem_rd_resp.tag) < L2_MSHRS && read_out_r[fill_id]);
+    answer_ok = !resp_q_push || asked_r[push_key];
+    count_ok = owed_r == held_now;
+    read_ok = (!rd_take || (read_owed_r[rd_id] && mshr_busy[rd_id]))
+        && (!mshr_alloc || (!read_owed_r[mshr_free_idx] && !read_out_r[mshr_free_idx]));
+    owner_ok = 1'b1;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if (mshr_busy[m] != (int'(read_owed_r[m]) + int'(read_out_r[m])
+          + int'(fill_owner && fill_mshr == MSHR_W'(m)) == 1)) begin
+        owner_ok = 1'b0;
+      end
+      if (int'(read_owed_r[m]) + int'(read_out_r[m])
+          + int'(fill_owner && fill_mshr == MSHR_W'(m)) > 1) begin
+        owner_ok = 1'b0;
+      end
+    end
+    fill_done = fill_answer_go && fill_cur == fill_tail;
+    fill_ok = (!fill_answer_go || fill_sent_r < fill_owed_r)
+        && (!fill_done || fill_sent_r + 1'b1 == fill_owed_r);
+  end
+
+`ifdef FORMAL
+  logic fill_many;
+  logic mshr_full;
+
+  assign fill_many = fill_done && fill_owed_r > (WAITER_W + 1)'(1);
+  assign mshr_full = mshr_busy == '1 && i_req_valid && !o_req_ready;
+
+  // Hold reset in the first cycle
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // Constrain the environment to a few tags and lines
+  always_comb begin
+    if (init_r) assume (!i_rst_n);
+    assume (env_req_ok);
+    assume (env_fill_ok);
+    assume (i_req.tag[REQ_TAG_W-1:KEY_TAG_W] == '0);
+    assume (i_req.line[LINE_ADDR_W-1:6] == '0);
+  end
+
+  // Proof properties
+  a_answer_asked :
+  assert property (@(posedge i_clk) !i_rst_n || answer_ok);
+  a_request_count :
+  assert property (@(posedge i_clk) !i_rst_n || count_ok);
+  a_one_read :
+  assert property (@(posedge i_clk) !i_rst_n || read_ok);
+  a_mshr_owner :
+  assert property (@(posedge i_clk) !i_rst_n || owner_ok);
+  a_fill_answers :
+  assert property (@(posedge i_clk) !i_rst_n || fill_ok);
+
+  // Reachability
+  c_fill_many :
+  cover property (@(posedge i_clk) i_rst_n && fill_many);
+  c_mshr_full :
+  cover property (@(posedge i_clk) i_rst_n && mshr_full);
+
+`else
+  // Concurrent properties
+  a_env_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_take |-> env_req_ok)
+  else $error("txd_l2_bank_props: port %0d reused tag %0d before its answer",
+              $sampled(i_req_port), $sampled(i_req.tag));
+  a_env_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rd_resp_valid |-> env_fill_ok)
+  else $error("txd_l2_bank_props: DRAM response for a read that is not out");
+
+  a_answer_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resp_q_push |-> answer_ok)
+  else $error("txd_l2_bank_props: port %0d tag %0d answered twice or unasked",
+              $sampled(resp_q_port), $sampled(resp_q_tag));
+  a_request_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_ok)
+  else $error("txd_l2_bank_props: %0d requests held, %0d accepted and not answered",
+              $sampled(held_now), $sampled(owed_r));
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_take || mshr_alloc) |-> read_ok)
+  else $error("txd_l2_bank_props: MSHR read sent twice or allocated with a read out");
+  a_mshr_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_ok)
+  else $error("txd_l2_bank_props: busy MSHR without its DRAM read or fill, or idle with one");
+  a_fill_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_answer_go |-> fill_ok)
+  else $error("txd_l2_bank_props: fill answered %0d waiters of %0d",
+              $sampled(fill_sent_r) + 1, $sampled(fill_owed_r));
+`endif
+
+endmodule
+
+bind txd_l2_bank txd_l2_bank_props #(
+    .PORT_W    (PORT_W),
+    .WAITERS   (WAITERS),
+    .RESP_DEPTH(RESP_DEPTH)
+) u_l2_bank_props (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_req_valid        (i_req_valid),
+    .o_req_ready        (o_req_ready),
+    .i_req              (i_req),
+    .i_req_port         (i_req_port),
+    .o_mem_rd_valid     (o_mem_rd_valid),
+    .i_mem_rd_ready     (i_mem_rd_ready),
+    .o_mem_rd           (o_mem_rd),
+    .i_mem_rd_resp_valid(i_mem_rd_resp_valid),
+    .o_mem_rd_resp_ready(o_mem_rd_resp_ready),
+    .i_mem_rd_resp      (i_mem_rd_resp),
+    .s1_valid           (s1_r.valid),
+    .s1_kind            (s1_r.kind),
+    .s2_valid           (s2_r.valid),
+    .s2_kind            (s2_r.kind),
+    .s2_hit             (s2_r.hit),
+    .s3_valid           (s3_r.valid),
+    .s3_kind            (s3_r.kind),
+    .s3_hit             (s3_r.hit),
+    .mshr_busy          (mshr_busy_r),
+    .mshr_alloc         (mshr_alloc),
+    .mshr_free_idx      (mshr_free_idx),
+    .mshr_merge         (mshr_merge),
+    .mshr_hit_idx       (mshr_hit_idx),
+    .waiter_free        (waiter_free_r),
+    .fill_state         (fill_state_r),
+    .fill_mshr          (fill_mshr_r),
+    .fill_answer_go     (fill_answer_go),
+    .fill_cur           (fill_cur_r),
+    .fill_tail          (fill_tail_r),
+    .resp_q_push        (resp_q_push),
+    .resp_q_port        (resp_q_in.port),
+    .resp_q_tag         (resp_q_in.resp.tag)
+);
