@@ -28,4 +28,5 @@ rtl/match/txd_match_pop_q.sv
 rtl/match/txd_match_bank.sv
 rtl/match/txd_match_merge.sv
 rtl/match/txd_match.sv
+formal/txd_match_merge_props.sv
 dv/unit/match/tb_match.sv
