@@ -16,11 +16,11 @@ MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2
 BUILD := build
 
-.PHONY: ci lint test elab model formal mutants mutants-ci tools clean cases selftest synth
+.PHONY: ci lint test elab model formal formal-ci mutants mutants-ci tools clean cases selftest synth
 
-# Lint and elaboration run beside the tests, and the mutants after them
+# Lint, elaboration and the CI proofs run beside the tests, and the mutants after them
 ci:
-	@rc=0; $(MAKE) --no-print-directory -k -j 5 lint elab test || rc=1; \
+	@rc=0; $(MAKE) --no-print-directory -k -j 5 lint elab test formal-ci || rc=1; \
 	$(MAKE) --no-print-directory mutants-ci || rc=1; exit $$rc
 
 # Lint each shipped build
@@ -86,20 +86,47 @@ model-%: model/%.m
 
 # Prove the small-size properties; sby runs from formal/ because its file paths are relative
 FORMAL_PROOFS := $(patsubst formal/%.sby,%,$(wildcard formal/*.sby))
+FORMAL_RUNS = $(foreach p,$(FORMAL_PROOFS),$(addprefix $(p).,$(filter-out ci%,\
+  $(shell sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z]/p}' formal/$(p).sby))))
 FORMAL_TIMEOUT ?= 1800
+FORMAL_JOBS ?= 3
 FORMAL_PKG := $(BUILD)/formal/pkg/txd_pkg.sv
+FORMAL_MATCH_PKG := $(BUILD)/formal/pkg_match/txd_pkg.sv
 
-formal: $(FORMAL_PKG)
+# Runs that finish within the CI budget, as proof.task. Tasks named ci run a
+# proof at a lower depth that still covers its bound.
+FORMAL_CI ?= txd_hot_arb.prove txd_hot_arb.cover txd_lane_queue.prove txd_lane_queue.cover \
+  txd_warp_sched.prove txd_warp_sched.cover txd_xpipe_addr.prove txd_xpipe_alloc.prove \
+  txd_mshr.cover txd_l2_bank.ci txd_l2_bank.cover
+FORMAL_CI_TIMEOUT ?= 360
+
+formal: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	$(if $(FORMAL_PROOFS),,$(error no proof in formal/))
-	@fail=0; for p in $(FORMAL_PROOFS); do \
-	  for t in $$(sed -n '/^\[tasks\]/,/^\[options\]/{/^[a-z]/p}' formal/$$p.sby); do \
-	    echo "formal: $$p $$t"; \
-	    (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../$(BUILD)/formal/$$p-$$t $$p.sby $$t) \
-	      > $(BUILD)/formal/$$p-$$t.log 2>&1; rc=$$?; \
-	    grep -h "summary: \(Elapsed clock\|engine\|successful\|failed\|unreached\)\|DONE" \
-	      $(BUILD)/formal/$$p-$$t.log | sed 's/^SBY [0-9:]* //'; \
-	    if [ $$rc -ne 0 ]; then echo "formal: $$p $$t FAILED (rc $$rc)"; fail=1; fi; \
-	  done; done; exit $$fail
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) FORMAL_RUN_TIMEOUT=$(FORMAL_TIMEOUT) \
+	  $(addprefix formal-run-,$(FORMAL_RUNS))
+
+formal-ci: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
+	@echo "formal-ci: $(words $(FORMAL_CI)) proof and cover runs, $(FORMAL_JOBS) at a time, each within $(FORMAL_CI_TIMEOUT) s"
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) FORMAL_RUN_TIMEOUT=$(FORMAL_CI_TIMEOUT) \
+	  $(addprefix formal-run-,$(FORMAL_CI))
+
+# Run one task of one proof, give its mode and depth, and fail on a timeout
+# or on any result other than a pass
+FORMAL_RUN_TIMEOUT ?= $(FORMAL_TIMEOUT)
+formal-run-%: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
+	@p=$(basename $*); t=$(patsubst .%,%,$(suffix $*)); d=$(BUILD)/formal/$$p-$$t; \
+	test -f formal/$$p.sby || { echo "formal: no proof formal/$$p.sby"; exit 1; }; \
+	mode=$$(sed -n "s/^$$t: mode //p" formal/$$p.sby); \
+	depth=$$(sed -n "s/^$$t: depth //p" formal/$$p.sby); \
+	echo "formal: $$p $$t started, $$mode to depth $$depth"; \
+	start=$$(date +%s); \
+	(cd formal && timeout $(FORMAL_RUN_TIMEOUT) sby -f -d ../$$d $$p.sby $$t) > $$d.log 2>&1; rc=$$?; \
+	secs=$$(($$(date +%s) - start)); \
+	grep -h "summary: \(engine\|successful\|failed\|unreached\)\|DONE" $$d.log \
+	  | sed "s/^SBY [0-9:]* \[[^]]*\] /formal: $$p $$t: /"; \
+	if [ $$rc -eq 124 ]; then echo "formal: $$p $$t timed out after $(FORMAL_RUN_TIMEOUT) s"; fi; \
+	if [ $$rc -ne 0 ]; then echo "formal: $$p $$t FAILED (rc $$rc) after $$secs s, log in $$d.log"; exit 1; fi; \
+	echo "formal: $$p $$t passed, $$mode to depth $$depth, in $$secs s"
 
 # Shrink the package sizes for the proofs, and fail if the edits no longer apply
 $(FORMAL_PKG): rtl/pkg/txd_pkg.sv formal/small_sizes.sed
@@ -107,6 +134,13 @@ $(FORMAL_PKG): rtl/pkg/txd_pkg.sv formal/small_sizes.sed
 	sed -f formal/small_sizes.sed $< > $@
 	@test $$(diff $< $@ | grep -c '^>') -eq $$(grep -c '^s' formal/small_sizes.sed) \
 	  || { echo "formal/small_sizes.sed no longer matches rtl/pkg/txd_pkg.sv"; rm -f $@; exit 1; }
+
+# Narrow the match merge proof's fields further in a package of its own
+$(FORMAL_MATCH_PKG): $(FORMAL_PKG) formal/match_sizes.sed
+	mkdir -p $(dir $@)
+	sed -f formal/match_sizes.sed $< > $@
+	@test $$(diff $< $@ | grep -c '^>') -eq $$(grep -c '^s' formal/match_sizes.sed) \
+	  || { echo "formal/match_sizes.sed no longer matches rtl/pkg/txd_pkg.sv"; rm -f $@; exit 1; }
 
 # Run each planted fault of the mutant table against its test
 mutants mutants-ci:

@@ -1,15 +1,19 @@
 [tasks]
 prove
+ci
 cover
 
 [options]
 prove: mode bmc
 prove: depth 24
+ci: mode bmc
+ci: depth 16
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove: smtbmc bitwuzla
+ci: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
