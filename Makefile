@@ -94,10 +94,11 @@ FORMAL_PKG := $(BUILD)/formal/pkg/txd_pkg.sv
 FORMAL_MATCH_PKG := $(BUILD)/formal/pkg_match/txd_pkg.sv
 
 # Runs that finish within the CI budget, as proof.task. Tasks named ci run a
-# proof at a lower depth that still covers its bound.
+# bounded proof at a lower depth that still reaches its covers. The txd_mshr
+# and txd_warp_sched proofs take longer and run only in make formal.
 FORMAL_CI ?= txd_hot_arb.prove txd_hot_arb.cover txd_lane_queue.prove txd_lane_queue.cover \
-  txd_warp_sched.prove txd_warp_sched.cover txd_xpipe_addr.prove txd_xpipe_alloc.prove \
-  txd_mshr.cover txd_l2_bank.ci txd_l2_bank.cover
+  txd_warp_sched.cover txd_xpipe_addr.prove txd_xpipe_alloc.prove \
+  txd_mshr.cover txd_l2_bank.ci txd_l2_bank.cover txd_match_merge.ci txd_match_merge.cover
 FORMAL_CI_TIMEOUT ?= 360
 
 formal: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
@@ -118,7 +119,8 @@ formal-run-%: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	test -f formal/$$p.sby || { echo "formal: no proof formal/$$p.sby"; exit 1; }; \
 	mode=$$(sed -n "s/^$$t: mode //p" formal/$$p.sby); \
 	depth=$$(sed -n "s/^$$t: depth //p" formal/$$p.sby); \
-	echo "formal: $$p $$t started, $$mode to depth $$depth"; \
+	engine=$$(sed -n "/^\[engines\]/,/^\[/s/^$$t: //p" formal/$$p.sby); \
+	echo "formal: $$p $$t started, $$mode by $$engine, depth $$depth"; \
 	start=$$(date +%s); \
 	(cd formal && timeout $(FORMAL_RUN_TIMEOUT) sby -f -d ../$$d $$p.sby $$t) > $$d.log 2>&1; rc=$$?; \
 	secs=$$(($$(date +%s) - start)); \
@@ -126,7 +128,7 @@ formal-run-%: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	  | sed "s/^SBY [0-9:]* \[[^]]*\] /formal: $$p $$t: /"; \
 	if [ $$rc -eq 124 ]; then echo "formal: $$p $$t timed out after $(FORMAL_RUN_TIMEOUT) s"; fi; \
 	if [ $$rc -ne 0 ]; then echo "formal: $$p $$t FAILED (rc $$rc) after $$secs s, log in $$d.log"; exit 1; fi; \
-	echo "formal: $$p $$t passed, $$mode to depth $$depth, in $$secs s"
+	echo "formal: $$p $$t passed, $$mode by $$engine, depth $$depth, in $$secs s"
 
 # Shrink the package sizes for the proofs, and fail if the edits no longer apply
 $(FORMAL_PKG): rtl/pkg/txd_pkg.sv formal/small_sizes.sed

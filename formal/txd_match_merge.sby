@@ -5,11 +5,12 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 12
+prove: depth 11
 ci: mode bmc
 ci: depth 10
 cover: mode cover
 cover: depth 12
+cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla

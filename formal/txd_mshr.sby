@@ -7,6 +7,7 @@ prove: mode prove
 prove: depth 8
 cover: mode cover
 cover: depth 16
+cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla

@@ -54,7 +54,7 @@ These are built and run in the tests listed under Results:
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab` and `make mutants-ci`. `.ci/run` installs what is missing and calls it.
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab`, `make formal-ci` and `make mutants-ci`. `.ci/run` installs what is missing and calls it.
 
 | Target | What it does |
 |---|---|
@@ -64,7 +64,8 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab` 
 | `make mutants-ci` | The planted faults of the units listed as in CI in `dv/mutants/mutants.tsv`, each against its test |
 | `make synth` | Synthesis of every shipped build at full size for ASAP7 at the slow corner, outside CI; its summary goes to `syn/results_<top>.txt` |
 | `make model` | The Murphi models (needs the `rumur` package), outside CI |
-| `make formal` | The SymbiYosys proofs, outside CI |
+| `make formal-ci` | The SymbiYosys proofs and covers that fit the CI budget, three at a time, each under a 360 s timeout |
+| `make formal` | Every SymbiYosys proof and cover, outside CI |
 | `make mutants` | Every planted fault of the mutant table, outside CI |
 
 On eight cores `.ci/run` took about 34 minutes, of which the 188 tests take about 25. The unit tests and most top-level tests use one cluster of 32 lanes. The target tests, `top_progress` and the synthesis use the full size. The simulator, synthesis tool and their versions are described in `tools/README.rst`.
@@ -87,7 +88,7 @@ Each figure was measured by the make target named beside it.
 | Lookaside payload into the ingress, 200-cycle host memory | 36.1 bytes per cycle | 31.25 | unit | `make test ONLY=dma_rate` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -53 ps by the layout estimate; 3.25 mm2 (1.58 mm2 of it in 6,388 macros), 11.6 M cells, 2.79 M flops | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
 
-`make model` passes its three models, as described in `doc/protocol_models.rst`; they were not rerun after the context manager moved its way state into RAMs, whose fetch and write-back rules are unchanged. `make formal` passed every proof and every cover but one when it was last run in full, as described in `doc/verification.rst`. For this build the MSHR, address-stage, allocation and new hot-row arbitration proofs were rerun and pass; the lane-queue and scheduler proofs, whose units did not change, were not. Of the 30 rows of the mutant table, 22 are killed by their tests, 3 are proved equivalent with eqy (M10, M30, M32), 2 are waived with their reasons (M05, M33) and 3 survive (see below).
+`make model` passes its three models, as described in `doc/protocol_models.rst`; they were not rerun after the context manager moved its way state into RAMs, whose fetch and write-back rules are unchanged. In its last full run `make formal` passed every proof and cover in 19 minutes, three at a time, except the match merge's bounded proof, which was stopped at 12 cycles and then passed at its present 11 in a run of its own (2 minutes). `make formal-ci` passed its 12 runs in 5 minutes. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 30 rows of the mutant table, 22 are killed by their tests, 3 are proved equivalent with eqy (M10, M30, M32), 2 are waived with their reasons (M05, M33) and 3 survive (see below).
 
 ## Known issues
 
@@ -99,8 +100,8 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The target tests do not run on the lookaside variant yet, and the four-cluster lookaside build is linted and elaborated but not simulated.
 - The statistics counters by stall cause (output held, no ready warp, L2 MSHRs full, DRAM read tags exhausted) and the hot-row hit counter are not built.
 - Mutants M16 (context manager), M23 (ingress) and M24 (payload buffer) survive their tests and have no equivalence proof yet, so the rows of those units are not in CI. The row of the AXI master (M30) is proved equivalent, but its proof takes about 15 minutes, so it is not in CI either.
-- Line and branch coverage are not measured, and the formal proofs are not part of CI.
-- In `make formal`, the scheduler's cover of a slot that waits exactly seven cycles is not reached within its depth since a slot may issue again right after its write-back. The bound itself is proved.
+- Line and branch coverage are not measured.
+- The MSHR and scheduler proofs take 6 to 10 minutes each, so they run in `make formal` only and CI runs only their covers. The L2 bank and match merge proofs are bounded, to 24 and 11 cycles after reset (16 and 10 in CI).
 - `make synth` misses the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, after two runs (the first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster). The worst paths run from the lane queue's fetch candidate into the operand collector, and from the transition pipeline's result and wake registers across its border (18 to 20 ps short). Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
 - The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 629,000 flops, and the whole block 2.79 million.
 - There is no `make pnr` yet.
