@@ -32,6 +32,7 @@ package txd_tb_pkg;
   `include "txd_case.svh"
   `include "txd_env.svh"
   `include "txd_test_review.svh"
+  `include "txd_test_plan.svh"
   `include "txd_traffic.svh"
   `include "txd_test_perf.svh"
   `include "txd_test_ring.svh"

@@ -81,6 +81,7 @@ class txd_test;
       "zero_len_end": txd_test_review::run_test(env, name);
       "commit_err": txd_test_review::run_test(env, name);
       "pinned_set": txd_test_review::run_test(env, name);
+      "hot_load_err", "hot_load_rewrite", "offset_wrap", "zero_len_commit": txd_test_plan::run_plan(env, name);
       "throughput", "utilization", "utilization_mix", "progress", "random", "counters_all":
       txd_test_perf::run_test(env, name);
       "ring_regs", "ring_wrap", "sq_full", "cq_full", "doorbell_race", "slow_host", "unaligned",
