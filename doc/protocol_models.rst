@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-The miss path of the transition pipeline and the context write-back of the flow context manager are protocols whose ordering and replay rules carry the correctness of a scan, so both are model-checked in Murphi. Three models sit in ``model/``:
+The miss path of the transition pipeline and the context write-back of the flow context manager are protocols whose ordering and replay rules carry the correctness of a scan, so both are model-checked in Murphi. Four models sit in ``model/``:
 
 .. list-table::
    :header-rows: 1
@@ -15,11 +15,14 @@ The miss path of the transition pipeline and the context write-back of the flow 
    * - ``txd_ctx_msg.m``
      - messages
      - Context fetch, eviction and write-back of one flow
+   * - ``txd_ctx_cycle.m``
+     - cycle by cycle
+     - The context cache lookup over its set row, with the drained-token count and its lagging copy
    * - ``txd_l1_cycle.m``
      - cycle by cycle
      - One cluster's L1 pipeline from issue to write-back, with its tags, MSHRs, fill and wake engine
 
-A message model checks the protocol as the units exchange it, in any order the channels allow, and a message that a state does not expect is an error. The cycle model checks how the pipeline reads the protocol state in one stage and writes it in a later one, and it follows the registers of ``txd_xpipe``, ``txd_l1`` and ``txd_mshr`` as they are built.
+A message model checks the protocol as the units exchange it, in any order the channels allow, and a message that a state does not expect is an error. A cycle model checks how a pipeline reads the protocol state in one stage and writes it in a later one. The L1 model follows the registers of ``txd_xpipe``, ``txd_l1`` and ``txd_mshr`` as they are built. The lookup model is written from the specification of the context cache alone.
 
 Running the models
 ------------------
@@ -33,7 +36,7 @@ Liveness in rumur means that from every reached state a state with the given pro
 Results
 ~~~~~~~
 
-The figures below come from one ``make model`` run on the shared development machine, which was loaded by other jobs at the time. The time is the checker's own report and grows with the load. The whole run, with translation and compilation, took 2 minutes 32 seconds, and the cycle model took up to 200 seconds in other runs on a busier machine.
+The figures below come from one ``make model`` run with rumur 2025.02.02 on the shared development machine, which was loaded by other jobs at the time (a load average near 30 on eight cores). The time is the checker's own report and grows with the load. The whole run, with translation and compilation, took 6 minutes 22 seconds. The cycle model of the L1 finished in 296 seconds, close to the five-minute limit, where it had taken 121 seconds on a less loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -44,24 +47,32 @@ The figures below come from one ``make model`` run on the shared development mac
      - Rules fired
      - Time
      - Result
+   * - ``txd_ctx_cycle.m``
+     - 71 bits
+     - 11,392
+     - 118,040
+     - 5 s
+     - no error
    * - ``txd_ctx_msg.m``
-     - 43 bits
-     - 412
-     - 1,084
+     - 45 bits
+     - 444
+     - 1,164
      - below 1 s
      - no error
    * - ``txd_l1_cycle.m``
      - 204 bits
      - 536,238
      - 1,341,336
-     - 121 s
+     - 296 s
      - no error, every cover point reached
    * - ``txd_miss_msg.m``
      - 140 bits
-     - 131,816
-     - 711,980
-     - 6 s
+     - 126,408
+     - 642,020
+     - 19 s
      - no error
+
+The context message model had 412 states and 1,084 rules fired before the flow end moved to the segment start and the write retry after a flow end was added. The miss model has not changed since the run that reported 131,816 states and 711,980 rules fired. That count does not repeat here, with two threads or with one, and the cause has not been found.
 
 Miss, fill and wake messages
 ----------------------------
@@ -89,17 +100,59 @@ The model leaves out pipeline timing, bank conflicts, more than one line, the ma
 Context fetch and write-back
 ----------------------------
 
-``txd_ctx_msg.m`` follows one flow's context. Its value counts finished segments modulo three, and zero stands for an invalid context. The context is invalid, being fetched or valid in the cache, and it can be dirty or held by a write error. At most one write-back is in flight. Reads and writes travel on separate channels and may pass each other, as AXI reads and writes do, and each DRAM access can fail.
+``txd_ctx_msg.m`` follows one flow's context. Its value counts finished segments modulo three, and zero stands for an invalid context. The context is invalid, being fetched or valid in the cache, and it can be dirty or held by a write error. At most one write-back is in flight. Reads and writes travel on separate channels and may pass each other, as AXI reads and writes do, and each DRAM access can fail. A segment that ends its flow marks the context invalid when it starts, and its finish leaves the context invalid.
 
 The model checks that a segment never starts on a stale context, that a scanning context is resident, that the newest value is always in the cache, in the write-back buffer or in DRAM, that no response arrives without its request, and that a segment can always start again (liveness).
 
 The writer had to decide these rules, and the specification must state them:
 
-* A fetch of a context whose write-back is still outstanding is served from the write-back buffer, not from DRAM.
+* A fetch of a context whose write-back is still outstanding is served from the write-back buffer or waits for the write response, never from DRAM before the response. The model may hold the fetch back, so it reaches both.
 * A write error keeps the context resident and held with its error flag until the flow ends.
+* A write error on the context of a flow that has already ended does not hold it. The context stays dirty in the cache and is written again at its next eviction.
 * A read error restarts the flow from its start states.
 
-The model leaves out the second flow that shares a 64-byte line, sets and ways of the context cache, holding a context while its done tokens drain, the segment that finishes at once when every way of its set is held, and the pending-segment list. While a fetch is outstanding the data invariant is not checked.
+The model leaves out the second flow that shares a 64-byte line, sets and ways of the context cache, holding a context while its done tokens drain, the segment that finishes at once when every way of its set is held, and the pending-segment list. The lookup over the set row is covered by the next model. While a fetch is outstanding the data invariant is not checked.
+
+Context lookup, cycle by cycle
+------------------------------
+
+``txd_ctx_cycle.m`` fires one rule per clock edge, as the L1 model does. The lookup selects one request a cycle (a segment start, the replay of a filled miss or a write response) and reads the set row, decides in the next cycle and writes the row in the cycle after that. The two rows on their way into the RAM are forwarded, which covers every write that the read missed, so the decide stage always sees the row as the decision of the cycle before left it. The model therefore keeps the row RAM and the one row being written. The done tokens that each way has drained are counted in a RAM of their own, and the lookup reads a copy of that count which is two cycles old when it is read and three when the decision uses it. In any cycle the rest of the chip can finish a scanning segment, drain a done token, return a fetch and answer a write-back, good or failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Flows
+     - 3, all in one set
+   * - Ways of the set
+     - 1
+   * - Counts
+     - Modulo 4
+   * - Done tokens of a way in the match unit
+     - At most 2
+   * - Lag of the count copy at the read
+     - 2 cycles
+
+The specification leaves these rules open, and the model takes them as follows:
+
+* A way is pinned while its count of started segments differs from the copy of its drained count, while a transfer is in flight, or while it is held by a write error. A scanning segment is started and not yet drained, so one compare covers the scan and the done tokens.
+* The started and drained counts of a way carry on when the way takes a new flow. A started count that restarts at zero breaks the count invariant.
+* A miss takes a free way and fetches into it. Otherwise it writes back the least recently used way that is not pinned, or the other one, and retries. The way is used again only after its write response has passed the lookup. A start that finds its own flow's way busy retries, which is how a fetch waits for an outstanding write-back.
+* The replay of a filled miss starts the segment that missed.
+* A failed write-back leaves the way resident and held. A segment that ends the flow releases it when the segment starts.
+
+The model checks these properties:
+
+* A flow holds at most one way, and a scanning way is resident and holds its flow.
+* No way is written back while its flow scans or has a done token in the match unit.
+* The started count minus the drained count, modulo the count range, equals the scan plus the done tokens of the way.
+* A start meets only a way of its own flow, a fill meets a way that waits for it, and a write response meets a way that writes back.
+* Every flow can start a segment again (liveness).
+
+Each property was seen to fail on a copy of the model with one planted fault: a decide stage that reads the RAM without the forwarded rows, a victim check that ignores the pin, a started count that restarts when a way takes a new flow, and counts modulo 3, which cannot hold a scan and two tokens. The lagging copy is safe at these sizes. Note that the specification gives neither the width of these counts nor a bound on the done tokens of one context, and the counts must be wider than the number of segments of one context that can be started and not yet drained, or a way is released early.
+
+The model leaves out a second way, because two ways with three flows run past the time limit, and with one way the LRU choice and the check that a flow holds one way are not exercised. It also leaves out more than one set, the finished-segment count and scan parity, the group masks, refused segments and the lending of held ways, the write-back buffer (a start waits for the write response instead), fetch read errors, which change the context but not the row, and reset with its sweep.
 
 L1 pipeline, cycle by cycle
 ---------------------------

@@ -23,6 +23,7 @@ var
   cache_value: value_t;
   dirty: boolean;
   scanning: boolean;
+  ending: boolean;
   write_err: boolean;
   wb_busy: boolean;
   wb_value: value_t;
@@ -34,35 +35,37 @@ var
   wr_value: value_t;
   wr_resp: resp_t;
 
--- Segment start and finish
+-- Segment start and finish. A flow end marks the context invalid when its
+-- segment starts; the scan keeps the context resident until the finish.
 
-rule "segment starts"
-  cache_state = C_VALID & !scanning
-==>
-begin
-  assert cache_value = truth "segment started on a stale context";
-  scanning := true;
-end;
+ruleset e: boolean do
+  rule "segment starts"
+    cache_state = C_VALID & !scanning
+  ==>
+  begin
+    assert cache_value = truth "segment started on a stale context";
+    scanning := true;
+    ending := e;
+    if e then
+      cache_value := 0;
+      truth := 0;
+      dirty := true;
+      write_err := false;
+    endif;
+  end;
+endruleset;
 
 rule "segment finishes"
   cache_state = C_VALID & scanning
 ==>
 begin
-  cache_value := (cache_value % VALUE_MAX) + 1;
-  truth := cache_value;
+  if !ending then
+    cache_value := (cache_value % VALUE_MAX) + 1;
+    truth := cache_value;
+  endif;
   dirty := true;
   scanning := false;
-end;
-
-rule "flow ends"
-  cache_state = C_VALID & scanning
-==>
-begin
-  cache_value := 0;
-  truth := 0;
-  dirty := true;
-  scanning := false;
-  write_err := false;
+  undefine ending;
 end;
 
 -- Eviction of an idle context; a context held by a write error stays
@@ -164,13 +167,16 @@ rule "write response"
 begin
   assert wb_busy "write response with no write-back";
   if wr_resp.err then
-    -- keep the context resident and held until the flow ends
+    -- keep the context resident; hold it until the flow ends, or write an
+    -- ended flow's context again at its next eviction
     if cache_state = C_INVALID then
       cache_state := C_VALID;
       cache_value := wb_value;
       dirty := true;
     endif;
-    write_err := true;
+    if cache_value != 0 then
+      write_err := true;
+    endif;
   endif;
   wb_busy := false;
   undefine wb_value;
@@ -184,6 +190,7 @@ begin
   undefine cache_value;
   dirty := false;
   scanning := false;
+  undefine ending;
   write_err := false;
   wb_busy := false;
   undefine wb_value;
