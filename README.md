@@ -87,7 +87,7 @@ Each figure was measured by the make target named beside it.
 | Lookaside payload into the ingress, 200-cycle host memory | 36.1 bytes per cycle | 31.25 | unit | `make test ONLY=dma_rate` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -53 ps by the layout estimate; 3.25 mm2 (1.58 mm2 of it in 6,388 macros), 11.6 M cells, 2.79 M flops | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
 
-`make model` passes its three models, as described in `doc/protocol_models.rst`; they were not rerun after the context manager moved its way state into RAMs, whose fetch and write-back rules are unchanged. `make formal` passed every proof and every cover but one when it was last run in full, as described in `doc/verification.rst`. For this build the MSHR, address-stage, allocation and new hot-row arbitration proofs were rerun and pass; the lane-queue and scheduler proofs, whose units did not change, were not. Of the 30 rows of the mutant table, 22 are killed by their tests, 3 are proved equivalent with eqy (M10, M30, M32), 2 are waived with their reasons (M05, M33) and 3 survive (see below).
+`make model` passes its four models, as the Texoma-DFA protocol models document describes. They were rerun after the context manager moved its way state into RAMs: the context message model now marks a flow end at the segment start and writes an ended flow's context again after a write error, and a new cycle model checks the context lookup over its set row with the lagging drained-token count. The L1 cycle model took 296 seconds of its five minutes on a loaded machine. `make formal` passed every proof and every cover but one when it was last run in full, as described in `doc/verification.rst`. For this build the MSHR, address-stage, allocation and new hot-row arbitration proofs were rerun and pass; the lane-queue and scheduler proofs, whose units did not change, were not. Of the 30 rows of the mutant table, 22 are killed by their tests, 3 are proved equivalent with eqy (M10, M30, M32), 2 are waived with their reasons (M05, M33) and 3 survive (see below).
 
 ## Known issues
 
