@@ -1,4 +1,4 @@
-// Hot-row load errors, flow offset wrap and a COMMIT beside a flow end
+// Commit, offset and flow-end tests
 
 class txd_test_plan extends txd_test_review;
 
