@@ -22,7 +22,7 @@ The miss path of the transition pipeline and the context write-back of the flow 
      - cycle by cycle
      - One cluster's L1 pipeline from issue to write-back, with its tags, MSHRs, fill and wake engine
 
-A message model checks the protocol as the units exchange it, in any order the channels allow, and a message that a state does not expect is an error. A cycle model checks how a pipeline reads the protocol state in one stage and writes it in a later one. The L1 model follows the registers of ``txd_xpipe``, ``txd_l1`` and ``txd_mshr`` as they are built. The lookup model is written from the specification of the context cache alone.
+A message model checks the protocol as the units exchange it, in any order the channels allow, and a message that a state does not expect is an error. A cycle model checks how a pipeline reads the protocol state in one stage and writes it in a later one. The L1 model follows the registers of ``txd_xpipe``, ``txd_l1`` and ``txd_mshr`` as they are built. The lookup model is written from the specification of the context cache alone. No model covers the flow banks of the match unit, whose record and pop lanes also read a flow's state in one stage and write it two stages later. Their order is checked by the match unit's own testbench and by the top-level scoreboard.
 
 Running the models
 ------------------
