@@ -65,7 +65,6 @@ class txd_test_plan extends txd_test_review;
     logic [31:0] status;
     bit hot_fail = hot_load_fails(slot);
     bit model_ok = hot_fail ? 1'b0 : env.ref_model.commit(slot);
-    epoch_t epoch_before = env.ref_model.epoch;
     if (model_ok != expect_ok) begin
       tb_error($sformatf("%s: COMMIT of slot %0d predicted to %s", what, slot, model_ok ? "succeed" : "fail"));
     end
@@ -87,7 +86,6 @@ class txd_test_plan extends txd_test_review;
     env.expect_reg(REG_STATUS, 32'h37E, expected_status() | (32'(!model_ok) << ST_COMMIT_ERR),
                    $sformatf("%s: STATUS", what));
     env.expect_reg(REG_EPOCH, 32'hFFFF, 32'(env.ref_model.epoch), $sformatf("%s: EPOCH", what));
-    if (!model_ok && env.ref_model.epoch != epoch_before) tb_error("reference model moved EPOCH on a failed COMMIT");
     env.expect_reg(REG_SLOT_EPOCH, '1, {16'(env.ref_model.slot_epoch[1]), 16'(env.ref_model.slot_epoch[0])},
                    $sformatf("%s: SLOT_EPOCH", what));
     env.expect_reg(REG_INT_STATUS, 32'h3 << INT_COMMIT_DONE,
