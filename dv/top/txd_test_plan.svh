@@ -407,37 +407,43 @@ class txd_test_plan extends txd_test_review;
     txd_seg seg;
     int unsigned flow = 40;
     logic [1:0] resp;
-    if (!env.lookaside) begin
-      tb_error("zero_len_commit needs the lookaside top");
-      return;
-    end
     bring_up();
     env.send(planted(flow, 1'b1, 1'b0, 200, 50, "GET /first.php"));
     env.wait_idle("one open flow");
     expect_flows("with one flow open");
     program_slot(1'b1);
-
-    // Post the zero-length end alone, then ring the doorbell and write COMMIT at once
-    env.agent.pause();
     seg = empty_seg(flow, 1'b0, 1'b1);
-    env.agent.post(seg);
-    env.agent.predict();
-    if (!env.ref_model.commit(1'b1)) tb_error("reference model refused COMMIT of slot 1");
-    tb_note("doorbell and COMMIT back to back");
-    fork
-      begin
-        env.axil.write(LA_SQ_TAIL, 32'(env.agent.sq_tail), resp);
-        if (resp !== 2'b00) tb_error("SQ_TAIL write refused");
-      end
-      begin
-        logic [1:0] commit_resp;
-        env.clocks(1);
-        env.axil.write(REG_COMMIT, 32'h1, commit_resp);
-        if (commit_resp !== 2'b00) tb_error("COMMIT of slot 1 refused");
-      end
-    join
-    env.agent.doorbells++;
-    env.agent.running = 1'b1;
+
+    // Either order of the flow end and the COMMIT leaves the same outcome, so the model commits first
+    if (env.lookaside) begin
+      env.agent.pause();
+      env.agent.post(seg);
+      env.agent.predict();
+      if (!env.ref_model.commit(1'b1)) tb_error("reference model refused COMMIT of slot 1");
+      tb_note("doorbell and COMMIT back to back");
+      fork
+        begin
+          env.axil.write(LA_SQ_TAIL, 32'(env.agent.sq_tail), resp);
+          if (resp !== 2'b00) tb_error("SQ_TAIL write refused");
+        end
+        begin
+          logic [1:0] commit_resp;
+          env.clocks(1);
+          env.axil.write(REG_COMMIT, 32'h1, commit_resp);
+          if (commit_resp !== 2'b00) tb_error("COMMIT of slot 1 refused");
+        end
+      join
+      env.agent.doorbells++;
+      env.agent.running = 1'b1;
+    end else begin
+      env.driver.gap_pct = 0;
+      env.send(seg);
+      while (!env.driver.vif.valid) env.clocks(1);
+      if (!env.ref_model.commit(1'b1)) tb_error("reference model refused COMMIT of slot 1");
+      tb_note("zero-length packet offered, COMMIT written");
+      env.axil.write(REG_COMMIT, 32'h1, resp);
+      if (resp !== 2'b00) tb_error("COMMIT of slot 1 refused");
+    end
     env.wait_idle("zero-length end");
     env.clocks(3000);
 
