@@ -403,7 +403,12 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - CNT[n]
      - RO
      - 0
-     - Statistics counters, 32 bits, wrapping
+     - Statistics counters, n = 0 to 28, see Counters. 0x0174 to 0x017F are unmapped
+   * - 0x0180 + 0x20c + 4k
+     - CCNT[c][k]
+     - RO
+     - 0
+     - Statistics counters of cluster *c*, c = 0 to 3 and k = 0 to 7, see Counters
    * - 0x0200 to 0x02FF
      - Ring registers
      - 
@@ -578,6 +583,48 @@ A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 
      - Context write-backs
    * - 22
      - Flows moved to a new rule set
+   * - 23
+     - Output held: cycles in which the receiver holds an output. In the inline variant, a cycle counts once if the packet output, the event output or both have TVALID high and TREADY low. For the lookaside variant see Ring registers
+   * - 24
+     - No ready warp: cycles, summed over clusters, in which a cluster holds at least one thread and issues no warp. A cluster holds a thread while any of its thread entries is not free
+   * - 25
+     - L2 MSHRs full: cycles, summed over the eight L2 banks, in which a bank has a miss to allocate and every MSHR of the bank is in use
+   * - 26
+     - DRAM read tags exhausted: cycles in which the DRAM master has a read to issue and all 128 read tags are in use
+   * - 27
+     - Hot-row hits: steps served by the hot-row table, summed over clusters
+   * - 28
+     - Cycles since reset. It counts every cycle after reset ends, so the issue slots of an interval are 32 times the number of clusters times the change of CNT[28]
+
+Every counter is 32 bits wide, wraps, is read-only and is cleared only by reset. Counters that are kept per cluster are also readable one cluster at a time as CCNT[c][k]. A cluster that the build does not have reads 0 in all of its CCNT words, and the access returns OKAY.
+
+.. list-table:: Cluster counters
+   :header-rows: 1
+
+   * - k
+     - Counter of cluster *c*
+   * - 0
+     - Useful lane steps, as CNT[4]
+   * - 1
+     - Lanes issued, as CNT[5]
+   * - 2
+     - L1 misses, as CNT[6]
+   * - 3
+     - Bank-conflict losers, as CNT[7]
+   * - 4
+     - Misses refused for want of an MSHR, as CNT[8]
+   * - 5
+     - Hot-row hits, as CNT[27]
+   * - 6
+     - No-ready-warp cycles, as CNT[24]
+   * - 7
+     - Window fetches, as CNT[19]
+
+Each of CNT[4] to CNT[8], CNT[19], CNT[24] and CNT[27] is the sum over the clusters of the cluster counter that names it in the table above. CNT[9] and CNT[25] are sums over the L2 banks.
+
+An event appears in its counter at most 8 cycles after it happens. The sums pass through a registered adder tree, so a summed counter can lag the cluster counters that it adds up by up to 3 cycles. When the block has had no traffic for 64 cycles, every counter is exact and each sum equals its parts. CNT[28] has a fixed lag, so the difference of two reads is the number of cycles between the two samples.
+
+A step is a hot-row hit when its state is the start state of its group, or the group's HOT_STATE while HOT_STATE.valid is set, and its class is below the row size (2^row_shift). A class at or above the row size is a table error and is never a hit. A hit is counted once, in the cycle the hot-row table returns its word. A step that loses a hot-row bank conflict is counted in CNT[7] and becomes a hit when it is served on a later issue. A hit whose next state is beyond the group's state bits is still a hit, and it is counted in CNT[12] and not in CNT[4]. Steps completed by an MSHR wake-up are never hits.
 
 Loading a rule set
 ------------------
@@ -945,7 +992,7 @@ The lookaside variant maps these registers in the window from 0x0200 to 0x02FF. 
    * - 5
      - Completion records written with an OKAY response
 
-In the lookaside variant the block counters keep their meaning with a descriptor in place of a packet. CNT[0] counts descriptors taken, CNT[1] counts their lengths (zero for a length error), CNT[2] counts segment records taken by the W channel, CNT[3] counts event records, and CNT[10] counts cycles in which a payload beat waits for the ingress. CNT[15] and CNT[16] stay at zero.
+In the lookaside variant the block counters keep their meaning with a descriptor in place of a packet. CNT[0] counts descriptors taken, CNT[1] counts their lengths (zero for a length error), CNT[2] counts segment records taken by the W channel, CNT[3] counts event records, and CNT[10] counts cycles in which a payload beat waits for the ingress. CNT[23] counts cycles in which the egress has a record to write and cannot, because the completion ring is full, or because AWVALID or WVALID of the ring master is high with its READY low. CNT[15] and CNT[16] stay at zero.
 
 Lookaside requests that meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

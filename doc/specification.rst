@@ -263,6 +263,13 @@ Flow control
 
 Every internal interface is valid/ready or credit based, and nothing is dropped under backpressure. A stalled output fills the payload buffer, and then the ingress deasserts TREADY. Events and packets leave on separate streams with their own queues, so a stalled packet output does not stop the event stream, and the reverse.
 
+Statistics
+----------
+
+The control unit keeps every statistics counter beside the register decode. Each unit registers its own increments (a lane count per cluster and cycle, a bit per L2 bank, a bit from the DRAM master or the egress) and sends them to control, where they are registered once more on arrival so that no path crosses the die in one cycle. The counters kept per cluster are added directly from these registered increments. The sums over clusters and over L2 banks go through a registered adder tree of two levels (four clusters) or three levels (eight banks) before they reach their counters, so a summed counter trails the cluster counters it adds up by a few cycles. The interface document gives the bound and the rest condition under which every counter is exact.
+
+A cluster reports as a stall cause each cycle in which any of its lanes holds a thread entry that is not free and the scheduler issues no warp. It reports a hot-row hit for each lane that the hot-row table serves in S4, and a lane that loses a hot-row bank is reported with the L1 losers. An L2 bank reports a cycle in which the miss at the head of its pipeline waits because all 16 of its MSHRs are in use. The DRAM master reports a cycle in which a read waits because all 128 read tags are in use.
+
 Protocol models
 ---------------
 

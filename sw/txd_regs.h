@@ -50,7 +50,29 @@
 #define TXD_CNT_CTX_MISSES      20u
 #define TXD_CNT_CTX_WRITEBACKS  21u
 #define TXD_CNT_REBINDS         22u
-#define TXD_NUM_COUNTERS        23u
+#define TXD_CNT_OUT_HELD        23u
+#define TXD_CNT_NO_WARP         24u
+#define TXD_CNT_L2_MSHR_FULL    25u
+#define TXD_CNT_READ_TAGS_FULL  26u
+#define TXD_CNT_HOT_HITS        27u
+#define TXD_CNT_CYCLES          28u
+#define TXD_NUM_COUNTERS        29u
+
+/* Cluster counters, 32-bit wrapping, read-only; absent clusters read 0 */
+#define TXD_REG_CCNT_BASE       0x0180u
+#define TXD_CCNT_CLUSTER_STRIDE 0x20u
+#define TXD_REG_CCNT(cluster, index) \
+    (TXD_REG_CCNT_BASE + TXD_CCNT_CLUSTER_STRIDE * (unsigned)(cluster) + 4u * (unsigned)(index))
+#define TXD_CCNT_MAX_CLUSTERS   4u
+#define TXD_CCNT_STEPS          0u
+#define TXD_CCNT_ISSUE_LANES    1u
+#define TXD_CCNT_L1_MISSES      2u
+#define TXD_CCNT_CONFLICTS      3u
+#define TXD_CCNT_MSHR_FULL      4u
+#define TXD_CCNT_HOT_HITS       5u
+#define TXD_CCNT_NO_WARP        6u
+#define TXD_CCNT_WINDOW_FETCH   7u
+#define TXD_NUM_CLUSTER_COUNTERS 8u
 
 /* Group descriptors of a slot */
 #define TXD_NUM_SLOTS           2u

@@ -51,7 +51,27 @@ package txd_regs_pkg;
   localparam int CNT_CTX_MISSES = 20;
   localparam int CNT_CTX_WRITEBACKS = 21;
   localparam int CNT_REBINDS = 22;
-  localparam int NUM_COUNTERS = 23;
+  localparam int CNT_OUT_HELD = 23;
+  localparam int CNT_NO_WARP = 24;
+  localparam int CNT_L2_MSHR_FULL = 25;
+  localparam int CNT_READ_TAGS_FULL = 26;
+  localparam int CNT_HOT_HITS = 27;
+  localparam int CNT_CYCLES = 28;
+  localparam int NUM_COUNTERS = 29;
+
+  // Cluster counters: base + cluster * 0x20 + 4k
+  localparam reg_addr_t REG_CCNT_BASE = 16'h0180;
+  localparam int CCNT_CLUSTER_STRIDE = 'h20;
+  localparam int CCNT_MAX_CLUSTERS = 4;
+  localparam int CCNT_STEPS = 0;
+  localparam int CCNT_ISSUE_LANES = 1;
+  localparam int CCNT_L1_MISSES = 2;
+  localparam int CCNT_CONFLICTS = 3;
+  localparam int CCNT_MSHR_FULL = 4;
+  localparam int CCNT_HOT_HITS = 5;
+  localparam int CCNT_NO_WARP = 6;
+  localparam int CCNT_WINDOW_FETCH = 7;
+  localparam int NUM_CLUSTER_COUNTERS = 8;
 
   // Register window of the variant's own front and egress
   localparam reg_addr_t REG_EXT_BASE = 16'h0200;
