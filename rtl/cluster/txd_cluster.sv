@@ -50,7 +50,9 @@ module txd_cluster
     input logic [ 5:0] i_warp_threshold,
     input logic [15:0] i_oldest_bound,
 
-    output cluster_stats_t o_stats
+    output cluster_stats_t       o_stats,
+    output logic           [7:0] o_stat_hot_hits,
+    output logic                 o_stat_no_warp
 );
 
   // Open the inputs one cycle after reset
@@ -156,6 +158,7 @@ module txd_cluster
   class_t                     hot_req_bank          [NUM_LANES];
   hot_addr_t                  hot_req_addr          [NUM_LANES];
   logic    [   NUM_LANES-1:0] hot_served;
+  logic    [   NUM_LANES-1:0] holds_thread;
   word_t                      hot_word          [NUM_LANES];
 
   logic    [             7:0] stat_losers;
@@ -209,7 +212,8 @@ module txd_cluster
         .i_marker_entry    (marker_entry),
         .o_reserve_busy    (reserve_busy[l]),
         .o_parked          (parked[l]),
-        .o_credit_return   (credit_return[l])
+        .o_credit_return   (credit_return[l]),
+        .o_holds_thread    (holds_thread[l])
     );
 
     txd_opcoll u_opcoll (
@@ -479,6 +483,17 @@ module txd_cluster
       o_stats.window_fetch    <= fetch_stat;
       o_stats.table_read_errs <= 8'($countones(read_err));
       o_stats.table_errs      <= 8'($countones(width_err));
+    end
+  end
+
+  // Count hot-row hits, and cycles with threads held and no warp issued
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stat_hot_hits <= '0;
+      o_stat_no_warp  <= 1'b0;
+    end else begin
+      o_stat_hot_hits <= 8'($countones(hot_served));
+      o_stat_no_warp  <= (holds_thread != '0) && (issue_valid == '0);
     end
   end
 

@@ -47,7 +47,8 @@ module txd_lane_queue
 
     output logic [LANE_THREADS-1:0] o_reserve_busy,
     output logic [LANE_THREADS-1:0] o_parked,
-    output logic                    o_credit_return
+    output logic                    o_credit_return,
+    output logic                    o_holds_thread
 );
 
   typedef enum logic [2:0] {
@@ -233,6 +234,7 @@ module txd_lane_queue
 
   assign o_reserve_busy  = reserve_busy_r;
   assign o_credit_return = done_valid;
+  assign o_holds_thread  = !(&free_bits);
 
 `ifndef SYNTHESIS
   for (genvar e = 0; e < LANE_THREADS; e++) begin : g_check

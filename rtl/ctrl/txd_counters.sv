@@ -1,6 +1,7 @@
 // Statistics and error counters
 
 module txd_counters
+  import txd_pkg::*;
   import txd_regs_pkg::*;
   import txd_ctrl_pkg::*;
 (
@@ -8,11 +9,16 @@ module txd_counters
     input logic i_rst_n,
 
     input  cnt_inc_t i_inc     [NUM_COUNTERS],
-    output cnt_t     o_counters[NUM_COUNTERS]
+    output cnt_t     o_counters[NUM_COUNTERS],
+
+    // Cluster counters take increments that are already registered
+    input  cnt_inc_t i_cluster_inc     [NUM_CLUSTERS][NUM_CLUSTER_COUNTERS],
+    output cnt_t     o_cluster_counters[NUM_CLUSTERS][NUM_CLUSTER_COUNTERS]
 );
 
-  cnt_inc_t inc_r  [NUM_COUNTERS];
-  cnt_t     count_r[NUM_COUNTERS];
+  cnt_inc_t inc_r          [NUM_COUNTERS];
+  cnt_t     count_r        [NUM_COUNTERS];
+  cnt_t     cluster_count_r[NUM_CLUSTERS] [NUM_CLUSTER_COUNTERS];
 
   // Register the increments, then add them
   always_ff @(posedge i_clk) begin
@@ -31,6 +37,25 @@ module txd_counters
 
   assign o_counters = count_r;
 
+  // Add the cluster increments
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int k = 0; k < NUM_CLUSTER_COUNTERS; k++) begin
+          cluster_count_r[c][k] <= '0;
+        end
+      end
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int k = 0; k < NUM_CLUSTER_COUNTERS; k++) begin
+          cluster_count_r[c][k] <= cluster_count_r[c][k] + cnt_t'(i_cluster_inc[c][k]);
+        end
+      end
+    end
+  end
+
+  assign o_cluster_counters = cluster_count_r;
+
 `ifndef SYNTHESIS
   // Counters move by exactly the registered increment
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_check
@@ -47,6 +72,24 @@ module txd_counters
         step
     )))
     else $error("txd_counters: counter %0d skipped", i);
+  end
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+    for (genvar k = 0; k < NUM_CLUSTER_COUNTERS; k++) begin : g_check
+      cnt_t     count;
+      cnt_inc_t step;
+      assign count = cluster_count_r[c][k];
+      assign step  = i_cluster_inc[c][k];
+      a_cluster_count_step :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+          i_rst_n
+      ) |-> count == $past(
+          count
+      ) + cnt_t'($past(
+          step
+      )))
+      else $error("txd_counters: cluster %0d counter %0d skipped", c, k);
+    end
   end
 `endif
 

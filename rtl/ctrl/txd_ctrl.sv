@@ -86,17 +86,26 @@ module txd_ctrl
     input  logic    i_l2_sweep_done,
 
     // Errors and statistics
-    input err_pulse_t                    i_err,
-    input cluster_stats_t                i_cluster_stats     [NUM_CLUSTERS],
-    input logic                          i_stat_seg_in,
-    input logic           [         6:0] i_stat_bytes_in,
-    input logic                          i_stat_event,
-    input logic                          i_stat_in_stall,
-    input logic           [L2_BANKS-1:0] i_stat_l2_miss,
-    input logic                          i_stat_ctx_miss,
-    input logic                          i_stat_ctx_writeback,
-    input logic                          i_stat_rebind
+    input err_pulse_t                        i_err,
+    input cluster_stats_t                    i_cluster_stats     [NUM_CLUSTERS],
+    input logic                              i_stat_seg_in,
+    input logic           [             6:0] i_stat_bytes_in,
+    input logic                              i_stat_event,
+    input logic                              i_stat_in_stall,
+    input logic           [    L2_BANKS-1:0] i_stat_l2_miss,
+    input logic                              i_stat_ctx_miss,
+    input logic                              i_stat_ctx_writeback,
+    input logic                              i_stat_rebind,
+    input logic           [             7:0] i_cluster_hot_hits  [NUM_CLUSTERS],
+    input logic           [NUM_CLUSTERS-1:0] i_cluster_no_warp,
+    input logic                              i_stat_out_held,
+    input logic           [    L2_BANKS-1:0] i_stat_l2_mshr_full,
+    input logic                              i_stat_tags_full
 );
+
+  localparam int CLUSTER_PAIRS = (NUM_CLUSTERS + 1) / 2;
+  localparam int BANK_GROUPS = 2;
+  localparam int GROUP_BANKS = L2_BANKS / BANK_GROUPS;
 
   logic                            ready_r;
   logic                            input_open_r;
@@ -122,14 +131,14 @@ module txd_ctrl
   logic                            flow_adj_slot;
   logic                            retire;
 
-  slot_state_e                     slot_state      [  NUM_VSLOTS];
+  slot_state_e                     slot_state      [   NUM_VSLOTS];
   epoch_t                          epoch;
-  flow_cnt_t                       slot_flows      [  NUM_VSLOTS];
-  seg_cnt_t                        slot_segs       [  NUM_VSLOTS];
+  flow_cnt_t                       slot_flows      [   NUM_VSLOTS];
+  seg_cnt_t                        slot_segs       [   NUM_VSLOTS];
   logic        [     NUM_INTS-1:0] int_set;
 
-  cnt_inc_t                        cnt_inc         [NUM_COUNTERS];
-  cnt_t                            counters        [NUM_COUNTERS];
+  cnt_inc_t                        cnt_inc         [ NUM_COUNTERS];
+  cnt_t                            counters        [ NUM_COUNTERS];
   cnt_inc_t                        steps;
   cnt_inc_t                        issue_lanes;
   cnt_inc_t                        l1_misses;
@@ -139,6 +148,18 @@ module txd_ctrl
   cnt_inc_t                        table_read_errs;
   cnt_inc_t                        table_errs;
   cnt_inc_t                        l2_misses;
+  cnt_inc_t                        hot_hits;
+  cnt_inc_t                        no_warp;
+  cnt_inc_t                        l2_mshr_full;
+
+  // Increment transport registers
+  cnt_inc_t                        cluster_inc_r   [ NUM_CLUSTERS] [NUM_CLUSTER_COUNTERS];
+  cnt_inc_t                        pair_inc_r      [CLUSTER_PAIRS] [NUM_CLUSTER_COUNTERS];
+  logic        [     L2_BANKS-1:0] l2_miss_r;
+  logic        [     L2_BANKS-1:0] l2_mshr_full_r;
+  cnt_inc_t                        l2_miss_part_r  [  BANK_GROUPS];
+  cnt_inc_t                        l2_full_part_r  [  BANK_GROUPS];
+  cnt_t                            cluster_counters[ NUM_CLUSTERS] [NUM_CLUSTER_COUNTERS];
 
   // Open the register port once every unit is initialized
   always_ff @(posedge i_clk) begin
@@ -209,50 +230,51 @@ module txd_ctrl
   end
 
   txd_ctrl_regs u_regs (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_wr_valid      (wr_valid),
-      .i_wr_addr       (wr_addr),
-      .i_wr_data       (wr_data),
-      .i_wr_strb       (wr_strb),
-      .o_wr_err        (wr_err),
-      .i_rd_valid      (rd_valid),
-      .i_rd_addr       (rd_addr),
-      .o_rd_valid      (rd_resp_valid),
-      .o_rd_data       (rd_data),
-      .o_rd_err        (rd_err),
-      .o_ext_wr_valid  (o_ext_wr_valid),
-      .i_ext_wr_ok     (i_ext_wr_ok),
-      .o_ext_rd_valid  (o_ext_rd_valid),
-      .i_ext_rd_mapped (i_ext_rd_mapped),
-      .i_ext_rd_data   (i_ext_rd_data),
-      .i_ready         (ready_r),
-      .i_slot_state    (slot_state),
-      .i_active_valid  (o_active_valid),
-      .i_active_slot   (o_active_slot),
-      .i_commit_busy   (commit_busy),
-      .i_ctx_clear_busy(ctx_clear_busy),
-      .i_input_open    (input_open_r),
-      .i_epoch         (epoch),
-      .i_slot_epoch    (o_slot_epoch),
-      .i_slot_flows    (slot_flows),
-      .i_slot_segs     (slot_segs),
-      .i_counters      (counters),
-      .i_int_set       (int_set),
-      .i_err_flow_valid(i_err.ctx_read_err),
-      .i_err_flow      (i_err.ctx_read_err_flow),
-      .o_commit_start  (commit_start),
-      .o_commit_slot   (commit_slot),
-      .o_flow_adj      (flow_adj),
-      .o_flow_adj_slot (flow_adj_slot),
-      .o_group_desc    (o_group_desc),
-      .o_profile       (o_profile),
-      .o_byte_limit    (o_byte_limit),
-      .o_warp_threshold(o_warp_threshold),
-      .o_oldest_bound  (o_oldest_bound),
-      .o_ctx_base      (o_ctx_base),
-      .o_ctx_flows     (o_ctx_flows),
-      .o_irq           (o_irq)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_valid        (wr_valid),
+      .i_wr_addr         (wr_addr),
+      .i_wr_data         (wr_data),
+      .i_wr_strb         (wr_strb),
+      .o_wr_err          (wr_err),
+      .i_rd_valid        (rd_valid),
+      .i_rd_addr         (rd_addr),
+      .o_rd_valid        (rd_resp_valid),
+      .o_rd_data         (rd_data),
+      .o_rd_err          (rd_err),
+      .o_ext_wr_valid    (o_ext_wr_valid),
+      .i_ext_wr_ok       (i_ext_wr_ok),
+      .o_ext_rd_valid    (o_ext_rd_valid),
+      .i_ext_rd_mapped   (i_ext_rd_mapped),
+      .i_ext_rd_data     (i_ext_rd_data),
+      .i_ready           (ready_r),
+      .i_slot_state      (slot_state),
+      .i_active_valid    (o_active_valid),
+      .i_active_slot     (o_active_slot),
+      .i_commit_busy     (commit_busy),
+      .i_ctx_clear_busy  (ctx_clear_busy),
+      .i_input_open      (input_open_r),
+      .i_epoch           (epoch),
+      .i_slot_epoch      (o_slot_epoch),
+      .i_slot_flows      (slot_flows),
+      .i_slot_segs       (slot_segs),
+      .i_counters        (counters),
+      .i_cluster_counters(cluster_counters),
+      .i_int_set         (int_set),
+      .i_err_flow_valid  (i_err.ctx_read_err),
+      .i_err_flow        (i_err.ctx_read_err_flow),
+      .o_commit_start    (commit_start),
+      .o_commit_slot     (commit_slot),
+      .o_flow_adj        (flow_adj),
+      .o_flow_adj_slot   (flow_adj_slot),
+      .o_group_desc      (o_group_desc),
+      .o_profile         (o_profile),
+      .o_byte_limit      (o_byte_limit),
+      .o_warp_threshold  (o_warp_threshold),
+      .o_oldest_bound    (o_oldest_bound),
+      .o_ctx_base        (o_ctx_base),
+      .o_ctx_flows       (o_ctx_flows),
+      .o_irq             (o_irq)
   );
 
   txd_commit_seq u_commit_seq (
@@ -308,29 +330,95 @@ module txd_ctrl
 
   assign o_ready = ready_r;
 
+  // Register the increments of every cluster and L2 bank on arrival
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int k = 0; k < NUM_CLUSTER_COUNTERS; k++) begin
+          cluster_inc_r[c][k] <= '0;
+        end
+      end
+      l2_miss_r      <= '0;
+      l2_mshr_full_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        cluster_inc_r[c][CCNT_STEPS]        <= cnt_inc_t'(i_cluster_stats[c].useful_steps);
+        cluster_inc_r[c][CCNT_ISSUE_LANES]  <= cnt_inc_t'(i_cluster_stats[c].issue_lanes);
+        cluster_inc_r[c][CCNT_L1_MISSES]    <= cnt_inc_t'(i_cluster_stats[c].misses);
+        cluster_inc_r[c][CCNT_CONFLICTS]    <= cnt_inc_t'(i_cluster_stats[c].losers);
+        cluster_inc_r[c][CCNT_MSHR_FULL]    <= cnt_inc_t'(i_cluster_stats[c].mshr_full);
+        cluster_inc_r[c][CCNT_HOT_HITS]     <= cnt_inc_t'(i_cluster_hot_hits[c]);
+        cluster_inc_r[c][CCNT_NO_WARP]      <= cnt_inc_t'(i_cluster_no_warp[c]);
+        cluster_inc_r[c][CCNT_WINDOW_FETCH] <= cnt_inc_t'(i_cluster_stats[c].window_fetch);
+      end
+      l2_miss_r      <= i_stat_l2_miss;
+      l2_mshr_full_r <= i_stat_l2_mshr_full;
+    end
+  end
+
+  // Add clusters in pairs and banks in fours
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < CLUSTER_PAIRS; p++) begin
+        for (int k = 0; k < NUM_CLUSTER_COUNTERS; k++) begin
+          pair_inc_r[p][k] <= '0;
+        end
+      end
+      for (int g = 0; g < BANK_GROUPS; g++) begin
+        l2_miss_part_r[g] <= '0;
+        l2_full_part_r[g] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < CLUSTER_PAIRS; p++) begin
+        for (int k = 0; k < NUM_CLUSTER_COUNTERS; k++) begin
+          if (2 * p + 1 < NUM_CLUSTERS) begin
+            pair_inc_r[p][k] <= cluster_inc_r[2*p][k] + cluster_inc_r[2*p+1][k];
+          end else begin
+            pair_inc_r[p][k] <= cluster_inc_r[2*p][k];
+          end
+        end
+      end
+      for (int g = 0; g < BANK_GROUPS; g++) begin
+        l2_miss_part_r[g] <= cnt_inc_t'($countones(l2_miss_r[g*GROUP_BANKS+:GROUP_BANKS]));
+        l2_full_part_r[g] <= cnt_inc_t'($countones(l2_mshr_full_r[g*GROUP_BANKS+:GROUP_BANKS]));
+      end
+    end
+  end
+
   // Sum the cluster statistics
   always_comb begin
-    steps           = '0;
-    issue_lanes     = '0;
-    l1_misses       = '0;
-    conflicts       = '0;
-    mshr_full       = '0;
-    window_fetch    = '0;
+    steps        = '0;
+    issue_lanes  = '0;
+    l1_misses    = '0;
+    conflicts    = '0;
+    mshr_full    = '0;
+    window_fetch = '0;
+    hot_hits     = '0;
+    no_warp      = '0;
+    for (int p = 0; p < CLUSTER_PAIRS; p++) begin
+      steps        = steps + pair_inc_r[p][CCNT_STEPS];
+      issue_lanes  = issue_lanes + pair_inc_r[p][CCNT_ISSUE_LANES];
+      l1_misses    = l1_misses + pair_inc_r[p][CCNT_L1_MISSES];
+      conflicts    = conflicts + pair_inc_r[p][CCNT_CONFLICTS];
+      mshr_full    = mshr_full + pair_inc_r[p][CCNT_MSHR_FULL];
+      window_fetch = window_fetch + pair_inc_r[p][CCNT_WINDOW_FETCH];
+      hot_hits     = hot_hits + pair_inc_r[p][CCNT_HOT_HITS];
+      no_warp      = no_warp + pair_inc_r[p][CCNT_NO_WARP];
+    end
+
+    // Error counts also raise interrupts, so they take the direct path
     table_read_errs = cnt_inc_t'(i_err.table_read_err);
     table_errs      = cnt_inc_t'(i_err.table_err);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      steps           = steps + cnt_inc_t'(i_cluster_stats[c].useful_steps);
-      issue_lanes     = issue_lanes + cnt_inc_t'(i_cluster_stats[c].issue_lanes);
-      l1_misses       = l1_misses + cnt_inc_t'(i_cluster_stats[c].misses);
-      conflicts       = conflicts + cnt_inc_t'(i_cluster_stats[c].losers);
-      mshr_full       = mshr_full + cnt_inc_t'(i_cluster_stats[c].mshr_full);
-      window_fetch    = window_fetch + cnt_inc_t'(i_cluster_stats[c].window_fetch);
       table_read_errs = table_read_errs + cnt_inc_t'(i_cluster_stats[c].table_read_errs);
       table_errs      = table_errs + cnt_inc_t'(i_cluster_stats[c].table_errs);
     end
-    l2_misses = '0;
-    for (int b = 0; b < L2_BANKS; b++) begin
-      l2_misses = l2_misses + cnt_inc_t'(i_stat_l2_miss[b]);
+
+    l2_misses    = '0;
+    l2_mshr_full = '0;
+    for (int g = 0; g < BANK_GROUPS; g++) begin
+      l2_misses    = l2_misses + l2_miss_part_r[g];
+      l2_mshr_full = l2_mshr_full + l2_full_part_r[g];
     end
   end
 
@@ -362,13 +450,21 @@ module txd_ctrl
     cnt_inc[CNT_CTX_MISSES]     = cnt_inc_t'(i_stat_ctx_miss);
     cnt_inc[CNT_CTX_WRITEBACKS] = cnt_inc_t'(i_stat_ctx_writeback);
     cnt_inc[CNT_REBINDS]        = cnt_inc_t'(i_stat_rebind);
+    cnt_inc[CNT_OUT_HELD]       = cnt_inc_t'(i_stat_out_held);
+    cnt_inc[CNT_NO_WARP]        = no_warp;
+    cnt_inc[CNT_L2_MSHR_FULL]   = l2_mshr_full;
+    cnt_inc[CNT_READ_TAGS_FULL] = cnt_inc_t'(i_stat_tags_full);
+    cnt_inc[CNT_HOT_HITS]       = hot_hits;
+    cnt_inc[CNT_CYCLES]         = cnt_inc_t'(1);
   end
 
   txd_counters u_counters (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_inc     (cnt_inc),
-      .o_counters(counters)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_inc             (cnt_inc),
+      .o_counters        (counters),
+      .i_cluster_inc     (cluster_inc_r),
+      .o_cluster_counters(cluster_counters)
   );
 
 `ifndef SYNTHESIS

@@ -29,17 +29,18 @@ module txd_ctrl_regs
 
     // Status sources
     input logic        i_ready,
-    input slot_state_e i_slot_state    [  NUM_VSLOTS],
+    input slot_state_e i_slot_state      [  NUM_VSLOTS],
     input logic        i_active_valid,
     input logic        i_active_slot,
     input logic        i_commit_busy,
     input logic        i_ctx_clear_busy,
     input logic        i_input_open,
     input epoch_t      i_epoch,
-    input epoch_t      i_slot_epoch    [  NUM_VSLOTS],
-    input flow_cnt_t   i_slot_flows    [  NUM_VSLOTS],
-    input seg_cnt_t    i_slot_segs     [  NUM_VSLOTS],
-    input cnt_t        i_counters      [NUM_COUNTERS],
+    input epoch_t      i_slot_epoch      [  NUM_VSLOTS],
+    input flow_cnt_t   i_slot_flows      [  NUM_VSLOTS],
+    input seg_cnt_t    i_slot_segs       [  NUM_VSLOTS],
+    input cnt_t        i_counters        [NUM_COUNTERS],
+    input cnt_t        i_cluster_counters[NUM_CLUSTERS][NUM_CLUSTER_COUNTERS],
 
     // Interrupt sources
     input logic     [NUM_INTS-1:0] i_int_set,
@@ -71,6 +72,10 @@ module txd_ctrl_regs
   localparam int PROFILE_W = $clog2(NUM_PROFILES);
   localparam int BLOCK_REGION_W = 8;
   localparam int CNT_SEL_W = $clog2(NUM_COUNTERS);
+  localparam int CCNT_SEL_W = $clog2(NUM_CLUSTER_COUNTERS);
+  localparam int CCNT_CLUSTER_LSB = $clog2(CCNT_CLUSTER_STRIDE);
+  localparam int CCNT_CLUSTER_W = $clog2(CCNT_MAX_CLUSTERS);
+  localparam int CCNT_REGION_W = CCNT_CLUSTER_LSB + CCNT_CLUSTER_W;
   localparam int PROFILE_COUNT_LSB = MAX_FLOW_GROUPS * GROUP_W;
   localparam int DATA_BYTES = AXIL_DATA_W / 8;
   localparam logic [31:0] WORD_ALIGN_MASK = 32'hFFFF_FFFC;
@@ -83,6 +88,7 @@ module txd_ctrl_regs
     AREA_NONE,
     AREA_BLOCK,
     AREA_COUNTER,
+    AREA_CLUSTER_COUNTER,
     AREA_GROUP,
     AREA_PROFILE,
     AREA_EXT
@@ -111,7 +117,9 @@ module txd_ctrl_regs
     end else if (addr[AW-1:EXT_REGION_W] == REG_EXT_BASE[AW-1:EXT_REGION_W]) begin
       d.area = AREA_EXT;
     end else if (addr[AW-1:BLOCK_REGION_W] == REG_CNT_BASE[AW-1:BLOCK_REGION_W]) begin
-      if (32'(addr[BLOCK_REGION_W-1:2]) < NUM_COUNTERS) begin
+      if (addr[AW-1:CCNT_REGION_W] == REG_CCNT_BASE[AW-1:CCNT_REGION_W]) begin
+        d.area = AREA_CLUSTER_COUNTER;
+      end else if (32'(addr[BLOCK_REGION_W-1:2]) < NUM_COUNTERS) begin
         d.area = AREA_COUNTER;
       end
     end else if (addr[AW-1:GROUP_REGION_W] == REG_GROUP_BASE[AW-1:GROUP_REGION_W]) begin
@@ -527,6 +535,18 @@ module txd_ctrl_regs
       AREA_COUNTER: begin
         for (int i = 0; i < NUM_COUNTERS; i++) begin
           if (i_rd_addr[CNT_SEL_W+1:2] == CNT_SEL_W'(i)) rd_word = i_counters[i];
+        end
+      end
+
+      // Clusters that the build does not have read zero
+      AREA_CLUSTER_COUNTER: begin
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          for (int k = 0; k < NUM_CLUSTER_COUNTERS; k++) begin
+            if (i_rd_addr[CCNT_CLUSTER_LSB+:CCNT_CLUSTER_W] == CCNT_CLUSTER_W'(c) &&
+                i_rd_addr[CCNT_SEL_W+1:2] == CCNT_SEL_W'(k)) begin
+              rd_word = i_cluster_counters[c][k];
+            end
+          end
         end
       end
       AREA_GROUP: rd_word = group_image(o_group_desc[rd_dec.slot][rd_dec.group], rd_dec.field);

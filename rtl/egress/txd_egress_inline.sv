@@ -50,7 +50,9 @@ module txd_egress_inline
     // Version accounting
     output logic                          o_seg_released,
     output logic                          o_seg_released_slot,
-    input  epoch_t                        i_slot_epoch        [NUM_VSLOTS]
+    input  epoch_t                        i_slot_epoch        [NUM_VSLOTS],
+    // Statistics
+    output logic                          o_stat_out_held
 );
 
   localparam int EVENT_DEPTH = 4;
@@ -451,6 +453,16 @@ module txd_egress_inline
     end else begin
       o_seg_released <= out_fire && out_head.last;
       o_seg_released_slot <= out_head.user.slot;
+    end
+  end
+
+  // Count cycles in which the receiver holds either output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stat_out_held <= 1'b0;
+    end else begin
+      o_stat_out_held <= (o_m_axis_tvalid && !i_m_axis_tready) ||
+          (o_ev_axis_tvalid && !i_ev_axis_tready);
     end
   end
 

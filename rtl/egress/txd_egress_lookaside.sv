@@ -50,6 +50,7 @@ module txd_egress_lookaside
     output logic o_record_done,
     output logic o_record_err,
     output logic o_seg_done,
+    output logic o_stat_out_held,
 
     // Descriptor read from the ingress
     output logic      o_desc_rd_valid,
@@ -374,6 +375,16 @@ module txd_egress_lookaside
       o_record_done <= b_fire;
       o_record_err <= b_fire && (i_m_dma_bresp != AXI_RESP_OKAY);
       o_seg_done <= b_fire && b_segment;
+    end
+  end
+
+  // Count cycles in which a record waits for the ring or the write channels
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stat_out_held <= 1'b0;
+    end else begin
+      o_stat_out_held <= rec_valid && (!room || (aw_valid_r && !i_m_dma_awready) ||
+                                       (w_valid_r && !i_m_dma_wready));
     end
   end
 

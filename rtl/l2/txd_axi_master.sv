@@ -65,7 +65,10 @@ module txd_axi_master
     input  logic [         1:0] i_m_axi_rresp,
     input  logic                i_m_axi_rlast,
     input  logic                i_m_axi_rvalid,
-    output logic                o_m_axi_rready
+    output logic                o_m_axi_rready,
+
+    // Statistics
+    output logic o_stat_tags_full
 );
 
   localparam int RD_REQS = L2_BANKS + 1;
@@ -230,6 +233,15 @@ module txd_axi_master
   );
 
   assign rd_issue = running_r && ar_in_ready && rd_grant_valid;
+
+  // Count cycles in which a read waits for a tag it may use
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stat_tags_full <= 1'b0;
+    end else begin
+      o_stat_tags_full <= running_r && ((rd_valid & ~rd_eligible) != '0);
+    end
+  end
 
   // Select the granted request
   always_comb begin

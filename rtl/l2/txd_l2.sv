@@ -21,7 +21,8 @@ module txd_l2
     input  logic                        i_sweep_slot,
     output logic                        o_sweep_done,
     output logic                        o_init_done,
-    output logic         [L2_BANKS-1:0] o_stat_miss
+    output logic         [L2_BANKS-1:0] o_stat_miss,
+    output logic         [L2_BANKS-1:0] o_stat_mshr_full
 );
 
   localparam int PORT_W = $clog2(L2_PORTS);
@@ -149,7 +150,8 @@ module txd_l2
         .i_mem_rd_resp      (i_mem_rd_resp[b]),
         .i_sweep            (i_sweep),
         .i_sweep_slot       (i_sweep_slot),
-        .o_stat_miss        (o_stat_miss[b])
+        .o_stat_miss        (o_stat_miss[b]),
+        .o_stat_mshr_full   (o_stat_mshr_full[b])
     );
   end
 

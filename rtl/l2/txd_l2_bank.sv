@@ -25,7 +25,8 @@ module txd_l2_bank
     input  mem_rd_resp_t              i_mem_rd_resp,
     input  logic                      i_sweep,
     input  logic                      i_sweep_slot,
-    output logic                      o_stat_miss
+    output logic                      o_stat_miss,
+    output logic                      o_stat_mshr_full
 );
 
   localparam int SETS = L2_SETS;
@@ -139,6 +140,8 @@ module txd_l2_bank
   logic mshr_alloc;
   logic mshr_merge;
   logic stat_miss_r;
+  logic mshr_room;
+  logic stat_mshr_full_r;
 
   // Waiters
   logic [WAITERS-1:0] waiter_free_r;
@@ -190,6 +193,7 @@ module txd_l2_bank
   assign lookup_pending = 2'(s1_r.valid && s1_r.kind == OP_LOOKUP) +
       2'(s2_r.valid && s2_r.kind == OP_LOOKUP);
   assign resp_room = (32'(resp_q_level) + 32'(resp_pending)) < RESP_DEPTH;
+  assign mshr_room = 32'(mshr_free_count) > 32'(lookup_pending);
   assign lookup_room = (32'(mshr_free_count) > 32'(lookup_pending)) &&
       (32'(waiter_free_count) > 32'(lookup_pending));
 
@@ -371,6 +375,17 @@ module txd_l2_bank
   end
 
   assign o_stat_miss = stat_miss_r;
+
+  // Count cycles in which a request waits with every MSHR taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_mshr_full_r <= 1'b0;
+    end else begin
+      stat_mshr_full_r <= i_req_valid && !mshr_room;
+    end
+  end
+
+  assign o_stat_mshr_full = stat_mshr_full_r;
 
   // MSHR and waiter state
   assign waiter_release = fill_answer_go;

@@ -107,7 +107,10 @@ module txd_core
     output logic [  AXIL_ADDR_W-1:0] o_ext_rd_addr,
     input  logic                     i_ext_rd_mapped,
     input  logic [  AXIL_DATA_W-1:0] i_ext_rd_data,
-    input  logic [ NUM_EXT_INTS-1:0] i_ext_int_set
+    input  logic [ NUM_EXT_INTS-1:0] i_ext_int_set,
+
+    // Output held by the receiver, from the egress
+    input logic i_stat_out_held
 );
 
   // Control outputs
@@ -136,6 +139,8 @@ module txd_core
   err_pulse_t err;
   err_pulse_t fcm_err;
   cluster_stats_t cluster_stats[NUM_CLUSTERS];
+  logic [7:0] cluster_hot_hits[NUM_CLUSTERS];
+  logic [NUM_CLUSTERS-1:0] cluster_no_warp;
 
   // Init
   logic ingress_init_done;
@@ -227,6 +232,8 @@ module txd_core
   logic stat_event;
   logic stat_in_stall;
   logic [L2_BANKS-1:0] stat_l2_miss;
+  logic [L2_BANKS-1:0] stat_l2_mshr_full;
+  logic stat_tags_full;
 
   assign units_init_done = ingress_init_done && fcm_init_done && l2_init_done;
 
@@ -413,7 +420,9 @@ module txd_core
         .i_l1_clear_slot (l1_clear_slot_r),
         .i_warp_threshold(warp_threshold),
         .i_oldest_bound  (oldest_bound),
-        .o_stats         (cluster_stats[c])
+        .o_stats         (cluster_stats[c]),
+        .o_stat_hot_hits (cluster_hot_hits[c]),
+        .o_stat_no_warp  (cluster_no_warp[c])
     );
   end
 
@@ -466,7 +475,8 @@ module txd_core
       .i_sweep_slot       (l2_sweep_slot),
       .o_sweep_done       (l2_sweep_done),
       .o_init_done        (l2_init_done),
-      .o_stat_miss        (stat_l2_miss)
+      .o_stat_miss        (stat_l2_miss),
+      .o_stat_mshr_full   (stat_l2_mshr_full)
   );
 
   // DRAM master
@@ -519,7 +529,8 @@ module txd_core
       .i_m_axi_rresp      (i_m_axi_rresp),
       .i_m_axi_rlast      (i_m_axi_rlast),
       .i_m_axi_rvalid     (i_m_axi_rvalid),
-      .o_m_axi_rready     (master_rready)
+      .o_m_axi_rready     (master_rready),
+      .o_stat_tags_full   (stat_tags_full)
   );
 
   // Close the response channels until the block is ready. No request is issued
@@ -626,7 +637,12 @@ module txd_core
       .i_stat_l2_miss      (stat_l2_miss),
       .i_stat_ctx_miss     (stat_ctx_miss),
       .i_stat_ctx_writeback(stat_ctx_writeback),
-      .i_stat_rebind       (stat_rebind)
+      .i_stat_rebind       (stat_rebind),
+      .i_cluster_hot_hits  (cluster_hot_hits),
+      .i_cluster_no_warp   (cluster_no_warp),
+      .i_stat_out_held     (i_stat_out_held),
+      .i_stat_l2_mshr_full (stat_l2_mshr_full),
+      .i_stat_tags_full    (stat_tags_full)
   );
 
 `ifndef SYNTHESIS

@@ -103,6 +103,7 @@ module txd_inline_top
   logic        seg_released;
   logic        seg_released_slot;
   epoch_t      slot_epoch         [NUM_VSLOTS];
+  logic        stat_out_held;
 
   // The inline variant maps no register of its own
   // verilator lint_off UNUSEDSIGNAL
@@ -214,7 +215,8 @@ module txd_inline_top
       .o_ext_rd_addr       (ext_rd_addr),
       .i_ext_rd_mapped     (1'b0),
       .i_ext_rd_data       ('0),
-      .i_ext_int_set       ('0)
+      .i_ext_int_set       ('0),
+      .i_stat_out_held     (stat_out_held)
   );
 
   // Inline egress
@@ -253,7 +255,8 @@ module txd_inline_top
       .o_seg_free          (seg_free),
       .o_seg_released      (seg_released),
       .o_seg_released_slot (seg_released_slot),
-      .i_slot_epoch        (slot_epoch)
+      .i_slot_epoch        (slot_epoch),
+      .o_stat_out_held     (stat_out_held)
   );
 
 endmodule

@@ -124,6 +124,7 @@ module txd_lookaside_top
   seg_id_t                         seg_free;
   logic                            seg_released;
   logic                            seg_released_slot;
+  logic                            stat_out_held;
   epoch_t                          slot_epoch         [NUM_VSLOTS];
 
   // Register window
@@ -252,7 +253,8 @@ module txd_lookaside_top
       .o_ext_rd_addr       (ext_rd_addr),
       .i_ext_rd_mapped     (ext_rd_mapped),
       .i_ext_rd_data       (ext_rd_data),
-      .i_ext_int_set       (ext_int_set)
+      .i_ext_int_set       (ext_int_set),
+      .i_stat_out_held     (stat_out_held)
   );
 
   // Ring registers and counters
@@ -363,6 +365,7 @@ module txd_lookaside_top
       .o_record_done       (record_done),
       .o_record_err        (record_err),
       .o_seg_done          (seg_done),
+      .o_stat_out_held     (stat_out_held),
       .o_desc_rd_valid     (desc_rd_valid),
       .i_desc_rd_ready     (desc_rd_ready),
       .o_desc_rd           (desc_rd),
