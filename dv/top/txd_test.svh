@@ -497,7 +497,7 @@ class txd_test;
     env.clocks(2000);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       env.read_counter(i, value);
-      if (value !== 32'h0) tb_error($sformatf("CNT[%0d] reads %0d with no traffic since reset", i, value));
+      if (i != CNT_CYCLES && value !== 32'h0) tb_error($sformatf("CNT[%0d] reads %0d with no traffic since reset", i, value));
     end
 
     // Scan the case and compare the lane counters
