@@ -588,9 +588,9 @@ A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 
    * - 24
      - No ready warp: cycles, summed over clusters, in which a cluster holds at least one thread and issues no warp. A cluster holds a thread while any of its thread entries is not free
    * - 25
-     - L2 MSHRs full: cycles, summed over the eight L2 banks, in which a bank has a miss to allocate and every MSHR of the bank is in use
+     - L2 MSHRs full: cycles, summed over the eight L2 banks, in which a request waits at a bank because every MSHR of the bank is in use or held for a lookup already in its pipeline. The bank checks for a free MSHR before its tag lookup, so the waiting request can turn out to be a hit
    * - 26
-     - DRAM read tags exhausted: cycles in which the DRAM master has a read to issue and all 128 read tags are in use
+     - DRAM read tags exhausted: cycles in which the DRAM master has a read to issue and every read tag that the read may use is in use. L2 reads may use 120 of the 128 tags, and context reads may use all 128
    * - 27
      - Hot-row hits: steps served by the hot-row table, summed over clusters
    * - 28

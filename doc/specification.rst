@@ -266,9 +266,9 @@ Every internal interface is valid/ready or credit based, and nothing is dropped 
 Statistics
 ----------
 
-The control unit keeps every statistics counter beside the register decode. Each unit registers its own increments (a lane count per cluster and cycle, a bit per L2 bank, a bit from the DRAM master or the egress) and sends them to control, where they are registered once more on arrival so that no path crosses the die in one cycle. The counters kept per cluster are added directly from these registered increments. The sums over clusters and over L2 banks go through a registered adder tree of two levels (four clusters) or three levels (eight banks) before they reach their counters, so a summed counter trails the cluster counters it adds up by a few cycles. The interface document gives the bound and the rest condition under which every counter is exact.
+The control unit keeps every statistics counter beside the register decode. Each unit registers its own increments (a lane count per cluster and cycle, a bit per L2 bank, a bit from the DRAM master or the egress), and control registers them once more on arrival, so no path crosses the die in one cycle. The per-cluster counters add these arrival registers directly. For the sums, a second register level adds the clusters in pairs and the L2 banks in fours, and the final two-input add feeds the counter's own increment register. A sum therefore trails the per-cluster counters that it adds up by two cycles. The table error counts keep their direct path from the clusters, because they also raise interrupts.
 
-A cluster reports as a stall cause each cycle in which any of its lanes holds a thread entry that is not free and the scheduler issues no warp. It reports a hot-row hit for each lane that the hot-row table serves in S4, and a lane that loses a hot-row bank is reported with the L1 losers. An L2 bank reports a cycle in which the miss at the head of its pipeline waits because all 16 of its MSHRs are in use. The DRAM master reports a cycle in which a read waits because all 128 read tags are in use.
+A cluster reports a no-ready-warp cycle when any of its lanes holds a thread entry that is not free and no lane issues. It reports a hot-row hit for each lane that the hot-row table serves in S4, and a lane that loses a hot-row bank is reported with the L1 losers. An L2 bank reports a cycle in which a request waits at its input because every free MSHR is already held for a lookup in its pipeline. The check comes before the tag lookup, so the waiting request can be a hit. The DRAM master reports a cycle in which a read waits because no tag that it may use is free (the shared tags for L2 reads, any tag for context reads).
 
 Protocol models
 ---------------
