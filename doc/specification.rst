@@ -268,7 +268,7 @@ Statistics
 
 The control unit keeps every statistics counter beside the register decode. Each unit registers its own increments (a lane count per cluster and cycle, a bit per L2 bank, a bit from the DRAM master or the egress), and control registers them once more on arrival, so no path crosses the die in one cycle. The per-cluster counters add these arrival registers directly. For the sums, a second register level adds the clusters in pairs and the L2 banks in fours, and the final two-input add feeds the counter's own increment register. A sum therefore trails the per-cluster counters that it adds up by two cycles. The table error counts keep their direct path from the clusters, because they also raise interrupts.
 
-A cluster reports a no-ready-warp cycle when any of its lanes holds a thread entry that is not free and no lane issues. It reports a hot-row hit for each lane that the hot-row table serves in S4, and a lane that loses a hot-row bank is reported with the L1 losers. An L2 bank reports a cycle in which a request waits at its input because every free MSHR is already held for a lookup in its pipeline. The check comes before the tag lookup, so the waiting request can be a hit. The DRAM master reports a cycle in which a read waits because no tag that it may use is free (the shared tags for L2 reads, any tag for context reads).
+A cluster reports a no-ready-warp cycle when any of its lanes holds a thread entry that is not free and no lane issues. It reports a hot-row hit for each lane that the hot-row table served in S4 and whose step is taken in S5. A lane that loses a hot-row bank, or whose step is taken back in S5, is reported with the losers. An L2 bank reports a cycle in which a request waits at its input because every free MSHR is already held for a lookup in its pipeline. The check comes before the tag lookup, so the waiting request can be a hit. The DRAM master reports a cycle in which a read waits because no tag that it may use is free (the shared tags for L2 reads, any tag for context reads).
 
 Protocol models
 ---------------

@@ -159,6 +159,7 @@ module txd_cluster
   hot_addr_t                  hot_req_addr          [NUM_LANES];
   logic    [   NUM_LANES-1:0] hot_served;
   logic    [   NUM_LANES-1:0] holds_thread;
+  logic    [   NUM_LANES-1:0] hot_served_r;
   word_t                      hot_word          [NUM_LANES];
 
   logic    [             7:0] stat_losers;
@@ -487,17 +488,29 @@ module txd_cluster
   end
 
   // Count hot-row hits, and cycles with threads held and no warp issued
+  // A served step can still be taken back in S5 for want of a pool entry or
+  // queue place, so a hit is counted only when its step is taken.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      hot_served_r    <= '0;
       o_stat_hot_hits <= '0;
       o_stat_no_warp  <= 1'b0;
     end else begin
-      o_stat_hot_hits <= 8'($countones(hot_served));
+      hot_served_r    <= hot_served;
+      o_stat_hot_hits <= 8'($countones(hot_served_r & ~s5_credit_lost));
       o_stat_no_warp  <= (holds_thread != '0) && (issue_valid == '0);
     end
   end
 
 `ifndef SYNTHESIS
+  // Hot-row answers reach S5 one cycle after S4
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_hot_check
+    a_hot_result :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hot_served_r[l] |-> result_valid[l] && result[l].outcome == STEP_HIT)
+    else $error("txd_cluster: lane %0d hot-row answer out of step with its result", l);
+  end
+
   a_create_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_create_valid && enable_r |-> free_valid[i_create.lane])

@@ -386,15 +386,18 @@ module txd_ctrl
   end
 
   // Sum the cluster statistics
+  // Table error counts also raise interrupts, so they skip the transport registers.
   always_comb begin
-    steps        = '0;
-    issue_lanes  = '0;
-    l1_misses    = '0;
-    conflicts    = '0;
-    mshr_full    = '0;
-    window_fetch = '0;
-    hot_hits     = '0;
-    no_warp      = '0;
+    steps           = '0;
+    issue_lanes     = '0;
+    l1_misses       = '0;
+    conflicts       = '0;
+    mshr_full       = '0;
+    window_fetch    = '0;
+    hot_hits        = '0;
+    no_warp         = '0;
+    table_read_errs = cnt_inc_t'(i_err.table_read_err);
+    table_errs      = cnt_inc_t'(i_err.table_err);
     for (int p = 0; p < CLUSTER_PAIRS; p++) begin
       steps        = steps + pair_inc_r[p][CCNT_STEPS];
       issue_lanes  = issue_lanes + pair_inc_r[p][CCNT_ISSUE_LANES];
@@ -405,15 +408,10 @@ module txd_ctrl
       hot_hits     = hot_hits + pair_inc_r[p][CCNT_HOT_HITS];
       no_warp      = no_warp + pair_inc_r[p][CCNT_NO_WARP];
     end
-
-    // Error counts also raise interrupts, so they take the direct path
-    table_read_errs = cnt_inc_t'(i_err.table_read_err);
-    table_errs      = cnt_inc_t'(i_err.table_err);
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       table_read_errs = table_read_errs + cnt_inc_t'(i_cluster_stats[c].table_read_errs);
       table_errs      = table_errs + cnt_inc_t'(i_cluster_stats[c].table_errs);
     end
-
     l2_misses    = '0;
     l2_mshr_full = '0;
     for (int g = 0; g < BANK_GROUPS; g++) begin
