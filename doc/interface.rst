@@ -622,7 +622,7 @@ Every counter is 32 bits wide, wraps, is read-only and is cleared only by reset.
 
 Each of CNT[4] to CNT[8], CNT[19], CNT[24] and CNT[27] is the sum over the clusters of the cluster counter that names it in the table above. CNT[9] and CNT[25] are sums over the L2 banks.
 
-An event appears in its counter at most 8 cycles after it happens. The sums pass through a registered adder tree, so a summed counter can lag the cluster counters that it adds up by up to 3 cycles. When the block has had no traffic for 64 cycles, every counter is exact and each sum equals its parts. CNT[28] has a fixed lag, so the difference of two reads is the number of cycles between the two samples.
+An event appears in its counter at most 8 cycles after it happens. The sums pass through a registered adder tree, so a summed counter trails the cluster counters that it adds up by 2 cycles. When the block has had no traffic for 64 cycles, every counter is exact and each sum equals its parts. CNT[28] has a fixed lag, so the difference of two reads is the number of cycles between the two samples.
 
 A step is a hot-row hit when its state is the start state of its group, or the group's HOT_STATE while HOT_STATE.valid is set, and its class is below the row size (2^row_shift). A class at or above the row size is a table error and is never a hit. A hit is counted once per step, when the step completes. A step that loses a hot-row bank conflict, or that the table serves but that is taken back for want of a match pool entry or a queue place, is counted in CNT[7] and becomes a hit when it completes on a later issue. A hit whose next state is beyond the group's state bits is still a hit, and it is counted in CNT[12] and not in CNT[4]. Steps completed by an MSHR wake-up are never hits.
 
