@@ -497,7 +497,7 @@ module txd_cluster
       o_stat_no_warp  <= 1'b0;
     end else begin
       hot_served_r    <= hot_served;
-      o_stat_hot_hits <= 8'($countones(hot_served_r & ~s5_credit_lost));
+      o_stat_hot_hits <= 8'($countones(hot_served_r & s5_we));
       o_stat_no_warp  <= (holds_thread != '0) && (issue_valid == '0);
     end
   end
