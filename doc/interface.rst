@@ -992,7 +992,7 @@ The lookaside variant maps these registers in the window from 0x0200 to 0x02FF. 
    * - 5
      - Completion records written with an OKAY response
 
-In the lookaside variant the block counters keep their meaning with a descriptor in place of a packet. CNT[0] counts descriptors taken, CNT[1] counts their lengths (zero for a length error), CNT[2] counts segment records taken by the W channel, CNT[3] counts event records, and CNT[10] counts cycles in which a payload beat waits for the ingress. CNT[23] counts cycles in which the egress has a record to write and cannot, because the completion ring is full, or because AWVALID or WVALID of the ring master is high with its READY low. CNT[15] and CNT[16] stay at zero.
+In the lookaside variant the block counters keep their meaning with a descriptor in place of a packet. CNT[0] counts descriptors taken, CNT[1] counts their lengths (zero for a length error), CNT[2] counts segment records taken by the W channel, CNT[3] counts event records, and CNT[10] counts cycles in which a payload beat waits for the ingress. CNT[23] counts cycles in which the egress has a record to write and the completion ring is full, or AWVALID or WVALID of the ring master is high with its READY low. CNT[15] and CNT[16] stay at zero.
 
 Lookaside requests that meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

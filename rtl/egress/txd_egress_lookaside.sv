@@ -383,8 +383,8 @@ module txd_egress_lookaside
     if (!i_rst_n) begin
       o_stat_out_held <= 1'b0;
     end else begin
-      o_stat_out_held <= rec_valid && (!room || (aw_valid_r && !i_m_dma_awready) ||
-                                       (w_valid_r && !i_m_dma_wready));
+      o_stat_out_held <= (rec_valid && !room) || (aw_valid_r && !i_m_dma_awready) ||
+          (w_valid_r && !i_m_dma_wready);
     end
   end
 
