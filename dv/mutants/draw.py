@@ -23,12 +23,12 @@ UNITS = {
     "match": dict(files=["rtl/match/*.sv"], test="match_random"),
     "xpipe": dict(files=["rtl/cluster/txd_xpipe*.sv", "rtl/cluster/txd_bank_arb.sv",
                          "rtl/cluster/txd_l1*.sv", "rtl/cluster/txd_mshr*.sv"], test="xpipe_random"),
-    "ingress": dict(files=["rtl/ingress/txd_ingress*.sv"], test=None),
-    "payload_buf": dict(files=["rtl/ingress/txd_payload_buf.sv"], test=None),
+    "ingress": dict(files=["rtl/ingress/txd_ingress*.sv"], test="ingress_random"),
+    "payload_buf": dict(files=["rtl/ingress/txd_payload_buf.sv"], test="pb_random"),
     "egress": dict(files=["rtl/egress/*.sv"], test=None),
     "ctrl": dict(files=["rtl/ctrl/*.sv"], test=None),
     "axi_master": dict(files=["rtl/l2/txd_axi_master.sv"], test=None),
-    "fcm": dict(files=["rtl/fcm/*.sv"], test=None),
+    "fcm": dict(files=["rtl/fcm/*.sv"], test="fcm_ctx_random_1"),
     "cluster_front": dict(files=["rtl/cluster/*.sv"], test=None),
 }
 
