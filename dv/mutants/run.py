@@ -132,15 +132,24 @@ def run_proof(row, proof, folder, timeout):
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
 
-    # Lay out the design as gold and the mutant as gate, both at the formal sizes
+    # Lay out the design as gold and the mutant as gate, both at the formal
+    # sizes and then at the proof's own sizes where it has a _sizes.sed file
+    scripts = [os.path.join("formal", "small_sizes.sed")]
+    sizes = os.path.splitext(proof)[0] + "_sizes.sed"
+    if os.path.isfile(sizes):
+        scripts.append(sizes)
+    with open(os.path.join("rtl", "pkg", "txd_pkg.sv")) as f:
+        package = f.read()
+    for script in scripts:
+        result = subprocess.run(["sed", "-f", script], input=package, capture_output=True, text=True)
+        if result.returncode != 0 or result.stdout == package:
+            return "proof failed", f"{script} did not apply"
+        package = result.stdout
     for side in ("gold", "gate"):
         copy_tree(os.path.join(folder, side))
         os.makedirs(os.path.join(folder, side, "pkg"))
         with open(os.path.join(folder, side, "pkg", "txd_pkg.sv"), "w") as f:
-            result = subprocess.run(["sed", "-f", os.path.join("formal", "small_sizes.sed"),
-                                     os.path.join("rtl", "pkg", "txd_pkg.sv")], stdout=f)
-        if result.returncode != 0:
-            return "proof failed", "formal/small_sizes.sed did not apply"
+            f.write(package)
     if apply_row(row, os.path.join(folder, "gate")) is None:
         return "gone", "old text not found"
     if not os.path.isfile(proof):
