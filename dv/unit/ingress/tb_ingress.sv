@@ -449,8 +449,6 @@ module tb_ingress;
 
       // Accepted beats owe a row, and last beats a new segment
       if (beat_taken) begin
-        packet_t pkt;
-        pkt = packets[send_packet];
         if (!(s_axis_tlast && s_axis_tkeep == '0)) row_owed.push_back(send_packet);
         if (s_axis_tlast) arrival_owed.push_back(send_packet);
       end
