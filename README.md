@@ -98,6 +98,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, where 70% is out of reach, so they report figures but claim nothing.
 - The target tests do not run on the lookaside variant yet, and the four-cluster lookaside build is linted and elaborated but not simulated.
 - The statistics counters by stall cause (output held, no ready warp, L2 MSHRs full, DRAM read tags exhausted) and the hot-row hit counter are not built.
+- With about 30 jobs on the eight cores, the baseline runs of `cluster_random`, `top_backpressure`, `top_counters` and `top_regs` took longer than the default 300-second `MUTANT_TIMEOUT`, so `make mutants-ci` failed. It passed in 12 minutes with `MUTANT_TIMEOUT=900`.
 - Line and branch coverage are not measured, and the formal proofs are not part of CI.
 - In `make formal`, the scheduler's cover of a slot that waits exactly seven cycles is not reached within its depth since a slot may issue again right after its write-back. The bound itself is proved.
 - `make synth` misses the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, after two runs (the first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster). The worst paths run from the lane queue's fetch candidate into the operand collector, and from the transition pipeline's result and wake registers across its border (18 to 20 ps short). Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
