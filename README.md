@@ -88,7 +88,7 @@ Each figure was measured by the make target named beside it.
 | Lookaside payload into the ingress, 200-cycle host memory | 36.1 bytes per cycle | 31.25 | unit | `make test ONLY=dma_rate` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -53 ps by the layout estimate; 3.25 mm2 (1.58 mm2 of it in 6,388 macros), 11.6 M cells, 2.79 M flops | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
 
-`make model` passes its four models, as the Texoma-DFA protocol models document describes. They were rerun after the context manager moved its way state into RAMs: the context message model now marks a flow end at the segment start and writes an ended flow's context again after a write error, and a new cycle model checks the context lookup over its set row with the lagging drained-token count. The L1 cycle model took 296 seconds of its five minutes on a loaded machine. In its last full run `make formal` passed every proof and cover in 19 minutes, three at a time, except the match merge's bounded proof, which was stopped at 12 cycles and then passed at its present 11 in a run of its own (2 minutes). `make formal-ci` passed its 12 runs in 5 minutes. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 30 rows of the mutant table, 22 are killed by their tests, 3 are proved equivalent with eqy (M10, M30, M32), 2 are waived with their reasons (M05, M33) and 3 survive (see below).
+`make model` passes its four models, as the Texoma-DFA protocol models document describes. They were rerun after the context manager moved its way state into RAMs: the context message model now marks a flow end at the segment start and writes an ended flow's context again after a write error, and a new cycle model checks the context lookup over its set row with the lagging drained-token count. The L1 cycle model took 296 seconds of its five minutes on a loaded machine. In its last full run `make formal` passed every proof and cover in 19 minutes, three at a time, except the match merge's bounded proof, which was stopped at 12 cycles and then passed at its present 11 in a run of its own (2 minutes). `make formal-ci` passed its 12 runs in 5 minutes. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 30 rows of the mutant table, 23 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), 2 are waived with their reasons (M05, M33) and none survive, so every unit's rows run in `make mutants-ci`.
 
 ## Known issues
 
@@ -99,7 +99,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, where 70% is out of reach, so they report figures but claim nothing.
 - The target tests do not run on the lookaside variant yet, and the four-cluster lookaside build is linted and elaborated but not simulated.
 - The statistics counters by stall cause (output held, no ready warp, L2 MSHRs full, DRAM read tags exhausted) and the hot-row hit counter are not built.
-- Mutants M16 (context manager), M23 (ingress) and M24 (payload buffer) survive their tests and have no equivalence proof yet, so the rows of those units are not in CI. The row of the AXI master (M30) is proved equivalent, but its proof takes about 15 minutes, so it is not in CI either.
+- With about 30 jobs on the eight cores, the baseline runs of `cluster_random`, `top_backpressure`, `top_counters` and `top_regs` took longer than the default 300-second `MUTANT_TIMEOUT`, so `make mutants-ci` failed. It passed in 12 minutes with `MUTANT_TIMEOUT=900`.
 - Line and branch coverage are not measured.
 - The MSHR and scheduler proofs take 6 to 10 minutes each, so they run in `make formal` only and CI runs only their covers. The L2 bank and match merge proofs are bounded, to 24 and 11 cycles after reset (16 and 10 in CI).
 - `make synth` misses the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, after two runs (the first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster). The worst paths run from the lane queue's fetch candidate into the operand collector, and from the transition pipeline's result and wake registers across its border (18 to 20 ps short). Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
