@@ -165,6 +165,16 @@ package txd_ref_pkg;
 
   typedef state_t state_q_t[$];
 
+  // Tally of one thread, a (flow, group) walk over one segment
+  typedef struct {
+    flow_id_t    flow_id;
+    int          gidx;
+    group_t      group;
+    int unsigned steps;
+    int unsigned hot_hits;
+    int unsigned windows;
+  } ref_thread_t;
+
   function automatic ref_ctx_t empty_ctx();
     ref_ctx_t ctx;
     ctx.valid = 0;
@@ -205,6 +215,10 @@ package txd_ref_pkg;
 
     ref_ctx_t    contexts     [   flow_id_t];
     int unsigned counters     [NUM_COUNTERS];
+
+    // Steps served by the hot-row table, and the tally of every thread in walk order
+    int unsigned hot_hits;
+    ref_thread_t threads[$];
 
     function new(txd_mem mem);
       this.mem = mem;
@@ -361,7 +375,9 @@ package txd_ref_pkg;
       addr_t entry_addr;
       trans_t trans;
       logic [7:0] value;
+      word_t hot;
       d = desc[slot][group];
+      hot = desc_words[slot][group][GD_HOT_STATE/4];
       for (int k = 0; k < len; k++) begin
         value = payload[k];
 
@@ -383,6 +399,9 @@ package txd_ref_pkg;
           return;
         end
         trans = trans_t'(mem.read_word32(entry_addr));
+
+        // A step from the start state or a valid hot state is served by the hot-row table
+        if (state == d.start_state || (hot[HOT_STATE_VALID] && state == hot[STATE_W-1:0])) hot_hits++;
         if (int'(d.state_bits) < STATE_W && (trans.next_state >> d.state_bits) != 0) begin
           counters[CNT_TABLE_ERR]++;
           err   = 1;
@@ -506,8 +525,19 @@ package txd_ref_pkg;
         for (int gidx = 0; gidx < ctx.group_count; gidx++) begin
           state_t state;
           ref_event_t found[$];
+          ref_thread_t thread;
+          thread.flow_id = flow_id;
+          thread.gidx = gidx;
+          thread.group = ctx.groups[gidx];
+          thread.steps = counters[CNT_STEPS];
+          thread.hot_hits = hot_hits;
+          thread.windows = counters[CNT_WINDOW_FETCH];
           state = ctx.states[gidx];
           walk(ctx.slot, ctx.groups[gidx], state, payload, len, found, err);
+          thread.steps = counters[CNT_STEPS] - thread.steps;
+          thread.hot_hits = hot_hits - thread.hot_hits;
+          thread.windows = counters[CNT_WINDOW_FETCH] - thread.windows;
+          threads.push_back(thread);
           ctx.states[gidx] = state;
           per_group[gidx]  = found;
         end
