@@ -1,0 +1,494 @@
+// Statistics counter tests: per-cluster split and stall counters
+
+// Counts of the monitors bound to the cluster, L2, DRAM master and egress ports
+class txd_cnt_probe;
+  static int unsigned clusters_seen;
+  static longint unsigned creates[NUM_CLUSTERS];
+  static longint unsigned frees[NUM_CLUSTERS];
+  static longint unsigned no_ready[NUM_CLUSTERS];
+  static longint unsigned no_issue_s1[NUM_CLUSTERS];
+  static longint unsigned issue_lanes[NUM_CLUSTERS];
+  static longint unsigned results[NUM_CLUSTERS];
+  static longint unsigned parked[NUM_CLUSTERS];
+  static longint unsigned lost[NUM_CLUSTERS];
+  static longint unsigned hot_served[NUM_CLUSTERS];
+  static longint unsigned xpipe_cycles[NUM_CLUSTERS];
+  static bit held_now[NUM_CLUSTERS];
+  static bit held_before[NUM_CLUSTERS];
+  static bit issued_now[NUM_CLUSTERS];
+
+  // Cluster of every thread, in creation order per (flow, group index)
+  static int unsigned thread_cluster[longint][$];
+
+  static longint unsigned l2_cycles;
+  static longint unsigned l2_full;
+  static int unsigned l2_peak;
+  static longint unsigned axi_cycles;
+  static longint unsigned axi_exhausted;
+  static longint unsigned axi_ar_held;
+  static int unsigned axi_peak;
+  static longint unsigned egress_cycles;
+  static longint unsigned egress_held;
+  static longint unsigned ring_full_held;
+
+  static function longint thread_key(flow_id_t flow_id, int gidx);
+    return longint'(flow_id) * MAX_FLOW_GROUPS + gidx;
+  endfunction
+
+  static function void clear();
+    foreach (creates[c]) begin
+      creates[c] = 0;
+      frees[c] = 0;
+      no_ready[c] = 0;
+      no_issue_s1[c] = 0;
+      held_before[c] = 0;
+      issue_lanes[c] = 0;
+      results[c] = 0;
+      parked[c] = 0;
+      lost[c] = 0;
+      hot_served[c] = 0;
+      xpipe_cycles[c] = 0;
+      held_now[c] = 0;
+      issued_now[c] = 0;
+    end
+    thread_cluster.delete();
+    l2_cycles = 0;
+    l2_full = 0;
+    l2_peak = 0;
+    axi_cycles = 0;
+    axi_exhausted = 0;
+    axi_ar_held = 0;
+    axi_peak = 0;
+    egress_cycles = 0;
+    egress_held = 0;
+    ring_full_held = 0;
+  endfunction
+
+  static function void cluster_reset(int cluster);
+    held_now[cluster] = 0;
+    held_before[cluster] = 0;
+    issued_now[cluster] = 0;
+  endfunction
+
+  static function void created(int cluster, flow_id_t flow_id, int gidx);
+    creates[cluster]++;
+    thread_cluster[thread_key(flow_id, gidx)].push_back(cluster);
+  endfunction
+
+  static function void freed(int cluster);
+    frees[cluster]++;
+  endfunction
+
+  static function void cluster_cycle(int cluster, bit held);
+    held_now[cluster] = held;
+  endfunction
+
+  static function void xpipe_cycle(int cluster, int unsigned issued, int unsigned finished,
+                                   int unsigned parked_lanes, int unsigned lost_lanes,
+                                   int unsigned hot_lanes);
+    xpipe_cycles[cluster]++;
+    issue_lanes[cluster] += issued;
+    results[cluster] += finished;
+    parked[cluster] += parked_lanes;
+    lost[cluster] += lost_lanes;
+    hot_served[cluster] += hot_lanes;
+    issued_now[cluster] = issued != 0;
+  endfunction
+
+  // A cycle with a thread held and no warp picked. A warp picked in S0 reaches the pipeline's
+  // issue port in S1, so the pick of a cycle is seen one cycle later.
+  static function void settle(int cluster);
+    if (held_before[cluster] && !issued_now[cluster]) no_ready[cluster]++;
+    if (held_now[cluster] && !issued_now[cluster]) no_issue_s1[cluster]++;
+    held_before[cluster] = held_now[cluster];
+    held_now[cluster] = 0;
+    issued_now[cluster] = 0;
+  endfunction
+
+  static function void l2_cycle(int unsigned in_use, bit waiting);
+    l2_cycles++;
+    if (in_use > l2_peak) l2_peak = in_use;
+    if (in_use >= L2_MSHRS && waiting) l2_full++;
+    if (in_use > L2_MSHRS) tb_error($sformatf("an L2 bank holds %0d line reads, above its %0d MSHRs", in_use, L2_MSHRS));
+  endfunction
+
+  static function void axi_cycle(int unsigned outstanding, bit wish, bit ar_held);
+    axi_cycles++;
+    if (outstanding > axi_peak) axi_peak = outstanding;
+    if (outstanding >= AXI_READ_TAGS && wish) axi_exhausted++;
+    if (ar_held) axi_ar_held++;
+  endfunction
+
+  static function void egress_cycle(bit ring_full, bit aw_held, bit w_held);
+    egress_cycles++;
+    if (ring_full || aw_held || w_held) egress_held++;
+    if (ring_full) ring_full_held++;
+  endfunction
+endclass
+
+class txd_test_counters;
+
+  // Global counter of each cluster counter
+  localparam int SUM_OF[NUM_CLUSTER_COUNTERS] = '{CNT_STEPS, CNT_ISSUE_LANES, CNT_L1_MISSES, CNT_CONFLICTS,
+                                                CNT_MSHR_FULL, CNT_HOT_HITS, CNT_NO_WARP, CNT_WINDOW_FETCH};
+  localparam string COUNTER_NAME[NUM_CLUSTER_COUNTERS] = '{"useful steps", "lanes issued", "L1 misses",
+                                                          "bank-conflict losers", "MSHR refusals",
+                                                          "hot-row hits", "no-ready-warp cycles",
+                                                          "window fetches"};
+
+  txd_env env;
+  string name;
+  txd_traffic_cfg cfg;
+  txd_traffic_gen gen;
+  int unsigned segments = 200;
+  int unsigned queue_depth = 16;
+  longint unsigned stall_base;
+  longint unsigned out_held;
+  bit counting;
+
+  logic [31:0] totals[NUM_COUNTERS];
+  logic [31:0] cluster[CCNT_MAX_CLUSTERS][NUM_CLUSTER_COUNTERS];
+
+  // Counters that the test aims at and that must not stay at zero
+  int aims[$];
+  int cluster_aims[$];
+
+  function new(txd_env env, string name);
+    this.env = env;
+    this.name = name;
+    cfg = new();
+  endfunction
+
+  static task run_test(txd_env env, string name);
+    txd_test_counters test = new(env, name);
+    int value;
+    if ($value$plusargs("SEGMENTS=%d", value)) test.segments = value;
+    case (name)
+      "counters_hot": test.run_hot();
+      "counters_stall": test.run_stall();
+      default: tb_error({"unknown test ", name});
+    endcase
+  endtask
+
+  function logic [15:0] cluster_addr(int c, int k);
+    return REG_CCNT_BASE + 16'(CCNT_CLUSTER_STRIDE * c + 4 * k);
+  endfunction
+
+  // Reset, check that the monitors are bound, commit slot 0 and load the traffic
+  task bring_up();
+    env.reset();
+    txd_cnt_probe::clear();
+    env.check_ready();
+    env.program_and_commit();
+    env.traffic_start_cycle = tb_cycle;
+    stall_base = env.lookaside ? 0 : env.driver.stall_cycles;
+    gen = new(env, cfg);
+    if (!gen.load(env.cs.dir)) env.finish();
+    fork
+      count_output_held();
+    join_none
+  endtask
+
+  // Cycles with either inline output offered and not taken
+  task count_output_held();
+    virtual txd_axis_if #(512, 64, 64) pkt = env.monitor.pkt_vif;
+    virtual txd_axis_if #(128, 1, 1) ev = env.monitor.ev_vif;
+    counting = 1'b1;
+    out_held = 0;
+    while (counting) begin
+      @(posedge env.sys.clk);
+      if (env.sys.rst_n && ((pkt.valid && !pkt.ready) || (ev.valid && !ev.ready))) out_held++;
+    end
+  endtask
+
+  task send_traffic();
+    for (int i = 0; i < segments; i++) begin
+      txd_seg seg;
+      while (env.queued() >= queue_depth) env.clocks(8);
+      seg = gen.next();
+      if (seg == null) break;
+      env.send(seg);
+    end
+  endtask
+
+  // Traffic without errors, so that every step of the model is a step of the block
+  function void clean_traffic();
+    cfg.straddle_pct = 5;
+    cfg.malformed_pct = 0;
+    cfg.ctx_err_pct = 0;
+    cfg.table_err_pct = 0;
+    cfg.reg_err_pct = 0;
+    cfg.len_weight = '{0, 2, 6, 4, 80, 8, 0, 0};
+  endfunction
+
+  // Hot rows from an L1-resident table, output backpressure, one cluster of four present
+  task run_hot();
+    clean_traffic();
+    cfg.num_flows = 64;
+    cfg.svc_list = '{0, 1};
+    cfg.open_pct = 90;
+    cfg.end_pct = 10;
+    env.monitor.pkt_stall_pct = 30;
+    env.monitor.ev_stall_pct = 30;
+    env.monitor.stall_len_max = 32;
+    if (env.lookaside) begin
+      env.agent.cq_log2 = 4;
+      env.agent.consume_gap_pct = 30;
+      env.agent.consume_gap_max = 64;
+      env.agent.host.aw_stall_pct = 30;
+      env.agent.host.w_stall_pct = 30;
+    end
+    aims = '{CNT_OUT_HELD, CNT_HOT_HITS, CNT_NO_WARP, CNT_STEPS, CNT_WINDOW_FETCH};
+    cluster_aims = '{CCNT_STEPS, CCNT_ISSUE_LANES, CCNT_HOT_HITS, CCNT_WINDOW_FETCH};
+    bring_up();
+    send_traffic();
+    env.wait_idle();
+    tb_note(gen.summary());
+    check_at_rest();
+  endtask
+
+  // Table walks that miss in every cache level, with slow DRAM and a slow receiver
+  task run_stall();
+    int value;
+    clean_traffic();
+    cfg.num_flows = 2048;
+    cfg.svc_list = '{0};
+    cfg.end_pct = 0;
+    cfg.plant_per_mille = 10;
+    env.dram.read_latency = 1500;
+    env.dram.read_jitter = 100;
+    env.dram.ar_stall_pct = 0;
+    env.dram.r_gap_pct = 0;
+    env.monitor.pkt_stall_pct = 40;
+    env.monitor.ev_stall_pct = 40;
+    env.monitor.stall_len_max = 64;
+    if ($value$plusargs("DRAM_LATENCY=%d", value)) env.dram.read_latency = value;
+    if (env.lookaside) begin
+      env.agent.cq_log2 = 4;
+      env.agent.consume_gap_pct = 40;
+      env.agent.consume_gap_max = 64;
+      env.agent.head_batch = 8;
+      env.agent.host.aw_stall_pct = 30;
+      env.agent.host.w_stall_pct = 30;
+    end
+    queue_depth = 256;
+    env.watchdog_cycles = 200000;
+    aims = '{CNT_OUT_HELD, CNT_NO_WARP, CNT_L2_MSHR_FULL, CNT_READ_TAGS_FULL, CNT_HOT_HITS, CNT_MSHR_FULL, CNT_L1_MISSES};
+    cluster_aims = '{CCNT_STEPS, CCNT_L1_MISSES, CCNT_MSHR_FULL, CCNT_NO_WARP, CCNT_HOT_HITS};
+    tb_note($sformatf("DRAM reads take %0d to %0d cycles", env.dram.read_latency,
+                      env.dram.read_latency + env.dram.read_jitter));
+    bring_up();
+    send_traffic();
+    env.wait_idle();
+    tb_note(gen.summary());
+    check_at_rest();
+  endtask
+
+  task read_all();
+    for (int n = 0; n < NUM_COUNTERS; n++) env.read_counter(n, totals[n]);
+    for (int c = 0; c < CCNT_MAX_CLUSTERS; c++) begin
+      for (int k = 0; k < NUM_CLUSTER_COUNTERS; k++) env.reg_read(cluster_addr(c, k), cluster[c][k]);
+    end
+  endtask
+
+  function void expect_equal(string what, longint unsigned seen, longint unsigned expected);
+    if (seen !== (expected & 64'hFFFF_FFFF)) tb_error($sformatf("%s reads %0d, expected %0d", what, seen, expected));
+  endfunction
+
+  // Every new counter once the traffic has drained
+  task check_at_rest();
+    longint unsigned steps[CCNT_MAX_CLUSTERS];
+    longint unsigned hits[CCNT_MAX_CLUSTERS];
+    longint unsigned windows[CCNT_MAX_CLUSTERS];
+    longint unsigned sum;
+
+    // Let every summing stage settle, then stop the port counts
+    env.clocks(200);
+    counting = 1'b0;
+    env.check_counters(1'b1);
+    check_cycles();
+    read_all();
+
+    // The clusters of the build are bound, the others are absent and read 0
+    if (txd_cnt_probe::xpipe_cycles[0] == 0) begin
+      tb_error("the counter monitors are not bound: run with their file list");
+      return;
+    end
+    for (int c = 0; c < CCNT_MAX_CLUSTERS; c++) begin
+      for (int k = 0; k < NUM_CLUSTER_COUNTERS; k++) begin
+        if (c >= NUM_CLUSTERS && cluster[c][k] !== 32'h0) begin
+          tb_error($sformatf("CCNT[%0d][%0d] of an absent cluster reads %0d", c, k, cluster[c][k]));
+        end
+      end
+    end
+
+    // Every per-cluster counter sums to its global one
+    for (int k = 0; k < NUM_CLUSTER_COUNTERS; k++) begin
+      sum = 0;
+      for (int c = 0; c < CCNT_MAX_CLUSTERS; c++) sum += cluster[c][k];
+      expect_equal($sformatf("CNT[%0d] %s, the sum of CCNT[c][%0d],", SUM_OF[k], COUNTER_NAME[k], k),
+                   totals[SUM_OF[k]], sum);
+    end
+
+    // Steps, hot-row hits and windows of the model, on the cluster each thread was created on
+    attribute(steps, hits, windows);
+    expect_equal("CNT[27] hot-row hits", totals[CNT_HOT_HITS], env.ref_model.hot_hits);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      expect_equal($sformatf("CCNT[%0d][0] useful steps", c), cluster[c][CCNT_STEPS], steps[c]);
+      expect_equal($sformatf("CCNT[%0d][5] hot-row hits", c), cluster[c][CCNT_HOT_HITS], hits[c]);
+      expect_equal($sformatf("CCNT[%0d][7] window fetches", c), cluster[c][CCNT_WINDOW_FETCH], windows[c]);
+      check_cluster_ports(c);
+    end
+
+    // Stall counters of the shared units
+    expect_equal("CNT[25] L2 MSHRs full", totals[CNT_L2_MSHR_FULL], txd_cnt_probe::l2_full);
+    expect_equal("CNT[26] DRAM read tags exhausted", totals[CNT_READ_TAGS_FULL], txd_cnt_probe::axi_exhausted);
+    if (env.lookaside) begin
+      if (txd_cnt_probe::egress_cycles == 0) tb_error("the egress monitor is not bound: run with its file list");
+      expect_equal("CNT[23] output held", totals[CNT_OUT_HELD], txd_cnt_probe::egress_held);
+    end else begin
+      expect_equal("CNT[23] output held", totals[CNT_OUT_HELD], out_held);
+      expect_equal("CNT[10] input held", totals[CNT_IN_STALLS], env.driver.stall_cycles - stall_base);
+    end
+
+    report();
+    foreach (aims[i]) begin
+      if (totals[aims[i]] == 0) tb_error($sformatf("CNT[%0d] stayed at 0 in a test that aims at it", aims[i]));
+    end
+    foreach (cluster_aims[i]) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (cluster[c][cluster_aims[i]] == 0) begin
+          tb_error($sformatf("CCNT[%0d][%0d] %s stayed at 0 in a test that aims at it", c, cluster_aims[i],
+                             COUNTER_NAME[cluster_aims[i]]));
+        end
+      end
+    end
+  endtask
+
+  // Match the model's threads, in order per (flow, group index), to the clusters that created them
+  function void attribute(output longint unsigned steps[CCNT_MAX_CLUSTERS], output longint unsigned hits[CCNT_MAX_CLUSTERS],
+                          output longint unsigned windows[CCNT_MAX_CLUSTERS]);
+    int unsigned taken[longint];
+    int unsigned unmatched = 0;
+    foreach (steps[c]) begin
+      steps[c] = 0;
+      hits[c] = 0;
+      windows[c] = 0;
+    end
+    foreach (env.ref_model.threads[i]) begin
+      ref_thread_t thread = env.ref_model.threads[i];
+      longint key = txd_cnt_probe::thread_key(thread.flow_id, thread.gidx);
+      int unsigned index = taken.exists(key) ? taken[key] : 0;
+      int unsigned c;
+      if (!txd_cnt_probe::thread_cluster.exists(key) || index >= txd_cnt_probe::thread_cluster[key].size()) begin
+        if (unmatched++ < 5) begin
+          tb_error($sformatf("thread %0d of flow %0d group index %0d was never created on a cluster", index,
+                             thread.flow_id, thread.gidx));
+        end
+        continue;
+      end
+      c = txd_cnt_probe::thread_cluster[key][index];
+      taken[key] = index + 1;
+      steps[c] += thread.steps;
+      hits[c] += thread.hot_hits;
+      windows[c] += thread.windows;
+    end
+    foreach (txd_cnt_probe::thread_cluster[key]) begin
+      int unsigned used = taken.exists(key) ? taken[key] : 0;
+      if (txd_cnt_probe::thread_cluster[key].size() != used) begin
+        tb_error($sformatf("flow %0d group index %0d: %0d threads created, the model walked %0d",
+                           key / MAX_FLOW_GROUPS, key % MAX_FLOW_GROUPS,
+                           txd_cnt_probe::thread_cluster[key].size(), used));
+      end
+    end
+    tb_note($sformatf("%0d threads of the model placed on their clusters", env.ref_model.threads.size()));
+  endfunction
+
+  // Lane counters of one cluster against the monitors on its pipeline and thread ports
+  function void check_cluster_ports(int c);
+    string where = $sformatf("cluster %0d", c);
+    expect_equal($sformatf("CCNT[%0d][1] lanes issued", c), cluster[c][CCNT_ISSUE_LANES], txd_cnt_probe::issue_lanes[c]);
+    expect_equal($sformatf("CCNT[%0d][6] no-ready-warp cycles", c), cluster[c][CCNT_NO_WARP],
+                 txd_cnt_probe::no_ready[c]);
+    if (txd_cnt_probe::results[c] != txd_cnt_probe::issue_lanes[c]) begin
+      tb_error($sformatf("%s: %0d lanes issued and %0d step results", where, txd_cnt_probe::issue_lanes[c],
+                         txd_cnt_probe::results[c]));
+    end
+    if (txd_cnt_probe::creates[c] != txd_cnt_probe::frees[c]) begin
+      tb_error($sformatf("%s: %0d threads created and %0d freed at rest", where, txd_cnt_probe::creates[c],
+                         txd_cnt_probe::frees[c]));
+    end
+
+    // A parked lane is a miss, and a miss refused for want of an MSHR leaves as a loser
+    if (cluster[c][CCNT_L1_MISSES] < txd_cnt_probe::parked[c]
+        || cluster[c][CCNT_L1_MISSES] > txd_cnt_probe::parked[c] + txd_cnt_probe::lost[c]) begin
+      tb_error($sformatf("CCNT[%0d][2] L1 misses reads %0d, outside %0d parked lanes plus up to %0d lost",
+                         c, cluster[c][CCNT_L1_MISSES], txd_cnt_probe::parked[c], txd_cnt_probe::lost[c]));
+    end
+    if (cluster[c][CCNT_CONFLICTS] > txd_cnt_probe::lost[c]) begin
+      tb_error($sformatf("CCNT[%0d][3] bank-conflict losers reads %0d, above the %0d lanes that lost", c,
+                         cluster[c][CCNT_CONFLICTS], txd_cnt_probe::lost[c]));
+    end
+    if (cluster[c][CCNT_MSHR_FULL] > txd_cnt_probe::lost[c]) begin
+      tb_error($sformatf("CCNT[%0d][4] MSHR refusals reads %0d, above the %0d lanes that lost", c,
+                         cluster[c][CCNT_MSHR_FULL], txd_cnt_probe::lost[c]));
+    end
+  endfunction
+
+  // CNT[28] against the testbench's cycle count, at the cycle each read is accepted
+  task check_cycles();
+    logic [31:0] value[2];
+    longint unsigned accepted[2];
+    longint unsigned answered[2];
+    longint offset[2];
+    for (int i = 0; i < 2; i++) begin
+      timed_read(env.counter_addr(CNT_CYCLES), value[i], accepted[i], answered[i]);
+      offset[i] = longint'(value[i]) - longint'((accepted[i] - env.reset_release_cycle) & 64'hFFFF_FFFF);
+      env.clocks($urandom_range(300, 50));
+    end
+    tb_note($sformatf("CNT[28] reads %0d and %0d, accepted %0d cycles apart, answered %0d and %0d cycles after acceptance, %0d and %0d above the cycles since reset",
+                      value[0], value[1], accepted[1] - accepted[0], answered[0] - accepted[0],
+                      answered[1] - accepted[1], offset[0], offset[1]));
+    expect_equal("CNT[28] cycles between two reads", value[1] - value[0], accepted[1] - accepted[0]);
+    if (offset[0] != offset[1] || offset[0] < -2 || offset[0] > 2) begin
+      tb_error($sformatf("CNT[28] reads %0d cycles from the cycles since reset, beyond the read latency",
+                         offset[0]));
+    end
+  endtask
+
+  // Register read that notes the cycle of the address and of the data handshakes
+  task timed_read(logic [15:0] addr, output logic [31:0] data, output longint unsigned accepted,
+                  output longint unsigned answered);
+    virtual txd_axil_if vif = env.axil.vif;
+    env.axil.lock.get(1);
+    vif.arvalid <= 1'b1;
+    vif.araddr <= addr;
+    do @(posedge vif.clk); while (!(vif.arvalid && vif.arready));
+    accepted = tb_cycle;
+    vif.arvalid <= 1'b0;
+    vif.rready <= 1'b1;
+    do @(posedge vif.clk); while (!(vif.rvalid && vif.rready));
+    answered = tb_cycle;
+    data = vif.rdata;
+    if (vif.rresp !== 2'b00) tb_error($sformatf("register read 0x%04h answered %0d", addr, vif.rresp));
+    vif.rready <= 1'b0;
+    env.axil.lock.put(1);
+  endtask
+
+  function void report();
+    tb_note($sformatf("counters: output held %0d, no ready warp %0d, L2 MSHRs full %0d, read tags exhausted %0d, hot-row hits %0d of %0d steps, cycles %0d",
+                      totals[CNT_OUT_HELD], totals[CNT_NO_WARP], totals[CNT_L2_MSHR_FULL], totals[CNT_READ_TAGS_FULL], totals[CNT_HOT_HITS],
+                      totals[CNT_STEPS], totals[CNT_CYCLES]));
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      tb_note($sformatf("cluster %0d: steps %0d issued %0d misses %0d losers %0d refused %0d hot %0d no-ready %0d windows %0d; ports: parked %0d lost %0d hot served %0d, threads %0d, cycles held without an issue in S1 %0d",
+                        c, cluster[c][0], cluster[c][1], cluster[c][2], cluster[c][3], cluster[c][4],
+                        cluster[c][5], cluster[c][6], cluster[c][7], txd_cnt_probe::parked[c],
+                        txd_cnt_probe::lost[c], txd_cnt_probe::hot_served[c], txd_cnt_probe::creates[c],
+                        txd_cnt_probe::no_issue_s1[c]));
+    end
+    tb_note($sformatf("ports: L2 bank reads at most %0d, DRAM reads outstanding at most %0d, ARVALID held %0d cycles, ring full with a record waiting %0d cycles",
+                      txd_cnt_probe::l2_peak, txd_cnt_probe::axi_peak, txd_cnt_probe::axi_ar_held,
+                      txd_cnt_probe::ring_full_held));
+  endfunction
+
+endclass
