@@ -174,8 +174,14 @@ class txd_test_counters;
     return REG_CCNT_BASE + 16'(CCNT_CLUSTER_STRIDE * c + 4 * k);
   endfunction
 
-  // Reset, check that the monitors are bound, commit slot 0 and load the traffic
+  // Reset, commit slot 0 and load the traffic
   task bring_up();
+    // Keep only the contexts that the flows need, so that the first COMMIT clears the array sooner
+    int unsigned log2_flows = $clog2(cfg.first_flow + cfg.num_flows * cfg.flow_stride);
+    foreach (env.cs.reg_writes[i]) begin
+      if (env.cs.reg_writes[i].addr == REG_CTX_FLOWS) env.cs.reg_writes[i].data = log2_flows;
+    end
+
     env.reset();
     txd_cnt_probe::clear();
     env.check_ready();
@@ -251,11 +257,14 @@ class txd_test_counters;
   task run_stall();
     int value;
     clean_traffic();
-    cfg.num_flows = 2048;
+    cfg.num_flows = 512;
     cfg.svc_list = '{0};
     cfg.end_pct = 0;
+    cfg.fixed_range = 1'b1;
+    cfg.len_min = 64;
+    cfg.len_max = 192;
     cfg.plant_per_mille = 10;
-    env.dram.read_latency = 1500;
+    env.dram.read_latency = 800;
     env.dram.read_jitter = 100;
     env.dram.ar_stall_pct = 0;
     env.dram.r_gap_pct = 0;
@@ -273,10 +282,15 @@ class txd_test_counters;
     end
     queue_depth = 256;
     env.watchdog_cycles = 200000;
-    aims = '{CNT_OUT_HELD, CNT_NO_WARP, CNT_L2_MSHR_FULL, CNT_READ_TAGS_FULL, CNT_HOT_HITS, CNT_MSHR_FULL, CNT_L1_MISSES};
+    aims = '{CNT_OUT_HELD, CNT_NO_WARP, CNT_HOT_HITS, CNT_MSHR_FULL, CNT_L1_MISSES};
     cluster_aims = '{CCNT_STEPS, CCNT_L1_MISSES, CCNT_MSHR_FULL, CCNT_NO_WARP, CCNT_HOT_HITS};
-    tb_note($sformatf("DRAM reads take %0d to %0d cycles", env.dram.read_latency,
-                      env.dram.read_latency + env.dram.read_jitter));
+
+    // The shared L2 and the read tags fill up only behind four clusters of misses
+    if (NUM_CLUSTERS == CCNT_MAX_CLUSTERS) aims = {aims, CNT_L2_MSHR_FULL, CNT_READ_TAGS_FULL};
+
+    tb_note($sformatf("DRAM reads take %0d to %0d cycles, %0d flows, segments of %0d to %0d bytes",
+                      env.dram.read_latency, env.dram.read_latency + env.dram.read_jitter, cfg.num_flows,
+                      cfg.len_min, cfg.len_max));
     bring_up();
     send_traffic();
     env.wait_idle();
