@@ -13,8 +13,7 @@ module txd_cnt_egress_mon (
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
-      txd_tb_pkg::txd_cnt_probe::egress_cycle(i_in_valid && o_cq_full,
-                                              o_m_dma_awvalid && !i_m_dma_awready,
+      txd_tb_pkg::txd_cnt_probe::egress_cycle(i_in_valid, o_cq_full, o_m_dma_awvalid && !i_m_dma_awready,
                                               o_m_dma_wvalid && !i_m_dma_wready);
     end
   end

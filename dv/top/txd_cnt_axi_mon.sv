@@ -21,7 +21,7 @@ module txd_cnt_axi_mon
       outstanding = 0;
     end else begin
       // A read waits at the master's request ports while every tag is out
-      txd_tb_pkg::txd_cnt_probe::axi_cycle(outstanding, |i_l2_rd_valid || i_ctx_rd_valid,
+      txd_tb_pkg::txd_cnt_probe::axi_cycle(outstanding, |i_l2_rd_valid, i_ctx_rd_valid,
                                            o_m_axi_arvalid && !i_m_axi_arready);
 
       if (o_m_axi_arvalid && i_m_axi_arready) outstanding++;

@@ -21,15 +21,24 @@ class txd_cnt_probe;
   static int unsigned thread_cluster[longint][$];
 
   static longint unsigned l2_cycles;
-  static longint unsigned l2_full;
+  static longint unsigned l2_waiting;
+  static longint unsigned l2_waiting_full;
+  static longint unsigned l2_full_low;
+  static longint unsigned l2_full_high;
   static int unsigned l2_peak;
   static longint unsigned axi_cycles;
-  static longint unsigned axi_exhausted;
+  static longint unsigned axi_exhausted_low;
+  static longint unsigned axi_exhausted_high;
+  static longint unsigned axi_l2_waiting_120;
   static longint unsigned axi_ar_held;
   static int unsigned axi_peak;
   static longint unsigned egress_cycles;
   static longint unsigned egress_held;
   static longint unsigned ring_full_held;
+  static longint unsigned aw_held;
+  static longint unsigned w_held;
+  static longint unsigned channel_held_offered;
+  static bit ring_full_now;
 
   static function longint thread_key(flow_id_t flow_id, int gidx);
     return longint'(flow_id) * MAX_FLOW_GROUPS + gidx;
@@ -53,15 +62,23 @@ class txd_cnt_probe;
     end
     thread_cluster.delete();
     l2_cycles = 0;
-    l2_full = 0;
+    l2_waiting = 0;
+    l2_waiting_full = 0;
+    l2_full_low = 0;
+    l2_full_high = 0;
     l2_peak = 0;
     axi_cycles = 0;
-    axi_exhausted = 0;
+    axi_exhausted_low = 0;
+    axi_exhausted_high = 0;
+    axi_l2_waiting_120 = 0;
     axi_ar_held = 0;
     axi_peak = 0;
     egress_cycles = 0;
     egress_held = 0;
     ring_full_held = 0;
+    aw_held = 0;
+    w_held = 0;
+    channel_held_offered = 0;
   endfunction
 
   static function void cluster_reset(int cluster);
@@ -108,21 +125,37 @@ class txd_cnt_probe;
   static function void l2_cycle(int unsigned in_use, bit waiting);
     l2_cycles++;
     if (in_use > l2_peak) l2_peak = in_use;
-    if (in_use >= L2_MSHRS && waiting) l2_full++;
+    if (waiting) l2_waiting++;
+    if (waiting && in_use >= L2_MSHRS) l2_waiting_full++;
     if (in_use > L2_MSHRS) tb_error($sformatf("an L2 bank holds %0d line reads, above its %0d MSHRs", in_use, L2_MSHRS));
   endfunction
 
-  static function void axi_cycle(int unsigned outstanding, bit wish, bit ar_held);
+  // A request that waited and then allocated an MSHR: each cycle of its wait had a miss to allocate,
+  // and the cycles in which the bank's port showed all MSHRs in use count for certain
+  static function void l2_allocated(longint unsigned waited, longint unsigned waited_full);
+    l2_full_high += waited;
+    l2_full_low += waited_full;
+  endfunction
+
+  // All tags in use for certain when 128 reads are out, and possibly when the port shows
+  // two fewer, because a tag may be taken before ARVALID and freed after the read data
+  static function void axi_cycle(int unsigned outstanding, bit l2_wish, bit ctx_wish, bit ar_held);
     axi_cycles++;
     if (outstanding > axi_peak) axi_peak = outstanding;
-    if (outstanding >= AXI_READ_TAGS && wish) axi_exhausted++;
+    if (outstanding >= AXI_READ_TAGS && (l2_wish || ctx_wish)) axi_exhausted_low++;
+    if (outstanding + 2 >= AXI_READ_TAGS && (l2_wish || ctx_wish || ar_held)) axi_exhausted_high++;
+    if (outstanding >= AXI_READ_TAGS - AXI_CTX_TAGS && outstanding < AXI_READ_TAGS && l2_wish) axi_l2_waiting_120++;
     if (ar_held) axi_ar_held++;
   endfunction
 
-  static function void egress_cycle(bit ring_full, bit aw_held, bit w_held);
+  static function void egress_cycle(bit offered, bit ring_full, bit aw_stall, bit w_stall);
     egress_cycles++;
-    if (ring_full || aw_held || w_held) egress_held++;
-    if (ring_full) ring_full_held++;
+    if ((offered && ring_full) || aw_stall || w_stall) egress_held++;
+    if (offered && ring_full) ring_full_held++;
+    ring_full_now = offered && ring_full;
+    if (aw_stall) aw_held++;
+    if (w_stall) w_held++;
+    if (offered && (aw_stall || w_stall)) channel_held_offered++;
   endfunction
 endclass
 
@@ -195,15 +228,24 @@ class txd_test_counters;
     join_none
   endtask
 
-  // Cycles with either inline output offered and not taken
+  // Cycles in which the receiver holds an output: either inline stream offered and not taken, or on
+  // the lookaside top the ring master's AW or W channel held, or the ring full with a record offered
   task count_output_held();
     virtual txd_axis_if #(512, 64, 64) pkt = env.monitor.pkt_vif;
     virtual txd_axis_if #(128, 1, 1) ev = env.monitor.ev_vif;
+    virtual txd_axi_if dma = env.lookaside ? env.agent.vif : null;
     counting = 1'b1;
     out_held = 0;
     while (counting) begin
+      bit held;
       @(posedge env.sys.clk);
-      if (env.sys.rst_n && ((pkt.valid && !pkt.ready) || (ev.valid && !ev.ready))) out_held++;
+      if (env.lookaside) held = (dma.awvalid && !dma.awready) || (dma.wvalid && !dma.wready);
+      else held = (pkt.valid && !pkt.ready) || (ev.valid && !ev.ready);
+
+      // Take the egress monitor's ring-full report of the same cycle once it has been made
+      @(negedge env.sys.clk);
+      if (env.lookaside && txd_cnt_probe::ring_full_now) held = 1'b1;
+      if (env.sys.rst_n && held) out_held++;
     end
   endtask
 
@@ -227,6 +269,16 @@ class txd_test_counters;
     cfg.len_weight = '{0, 2, 6, 4, 80, 8, 0, 0};
   endfunction
 
+  // A host that stalls the record writes and returns completion entries late, with a ring of 16
+  function void slow_host();
+    env.agent.cq_log2 = 4;
+    env.agent.consume_gap_pct = 60;
+    env.agent.consume_gap_max = 200;
+    env.agent.head_batch = 8;
+    env.agent.host.aw_stall_pct = 30;
+    env.agent.host.w_stall_pct = 30;
+  endfunction
+
   // Hot rows from an L1-resident table, output backpressure, one cluster of four present
   task run_hot();
     clean_traffic();
@@ -237,13 +289,7 @@ class txd_test_counters;
     env.monitor.pkt_stall_pct = 30;
     env.monitor.ev_stall_pct = 30;
     env.monitor.stall_len_max = 32;
-    if (env.lookaside) begin
-      env.agent.cq_log2 = 4;
-      env.agent.consume_gap_pct = 30;
-      env.agent.consume_gap_max = 64;
-      env.agent.host.aw_stall_pct = 30;
-      env.agent.host.w_stall_pct = 30;
-    end
+    if (env.lookaside) slow_host();
     aims = '{CNT_OUT_HELD, CNT_HOT_HITS, CNT_NO_WARP, CNT_STEPS, CNT_WINDOW_FETCH};
     cluster_aims = '{CCNT_STEPS, CCNT_ISSUE_LANES, CCNT_HOT_HITS, CCNT_WINDOW_FETCH};
     bring_up();
@@ -256,6 +302,7 @@ class txd_test_counters;
   // Table walks that miss in every cache level, with slow DRAM and a slow receiver
   task run_stall();
     int value;
+    int unsigned latency;
     clean_traffic();
     cfg.num_flows = 512;
     cfg.svc_list = '{0};
@@ -264,22 +311,14 @@ class txd_test_counters;
     cfg.len_min = 64;
     cfg.len_max = 192;
     cfg.plant_per_mille = 10;
-    env.dram.read_latency = 800;
-    env.dram.read_jitter = 100;
+    latency = 800;
     env.dram.ar_stall_pct = 0;
     env.dram.r_gap_pct = 0;
     env.monitor.pkt_stall_pct = 40;
     env.monitor.ev_stall_pct = 40;
     env.monitor.stall_len_max = 64;
-    if ($value$plusargs("DRAM_LATENCY=%d", value)) env.dram.read_latency = value;
-    if (env.lookaside) begin
-      env.agent.cq_log2 = 4;
-      env.agent.consume_gap_pct = 40;
-      env.agent.consume_gap_max = 64;
-      env.agent.head_batch = 8;
-      env.agent.host.aw_stall_pct = 30;
-      env.agent.host.w_stall_pct = 30;
-    end
+    if ($value$plusargs("DRAM_LATENCY=%d", value)) latency = value;
+    if (env.lookaside) slow_host();
     queue_depth = 256;
     env.watchdog_cycles = 200000;
     aims = '{CNT_OUT_HELD, CNT_NO_WARP, CNT_HOT_HITS, CNT_MSHR_FULL, CNT_L1_MISSES};
@@ -288,10 +327,14 @@ class txd_test_counters;
     // The shared L2 and the read tags fill up only behind four clusters of misses
     if (NUM_CLUSTERS == CCNT_MAX_CLUSTERS) aims = {aims, CNT_L2_MSHR_FULL, CNT_READ_TAGS_FULL};
 
+    bring_up();
+
+    // Slow the DRAM only after the COMMIT, which reads the class maps and hot rows through it
+    env.dram.read_latency = latency;
+    env.dram.read_jitter = 100;
     tb_note($sformatf("DRAM reads take %0d to %0d cycles, %0d flows, segments of %0d to %0d bytes",
                       env.dram.read_latency, env.dram.read_latency + env.dram.read_jitter, cfg.num_flows,
                       cfg.len_min, cfg.len_max));
-    bring_up();
     send_traffic();
     env.wait_idle();
     tb_note(gen.summary());
@@ -307,6 +350,10 @@ class txd_test_counters;
 
   function void expect_equal(string what, longint unsigned seen, longint unsigned expected);
     if (seen !== (expected & 64'hFFFF_FFFF)) tb_error($sformatf("%s reads %0d, expected %0d", what, seen, expected));
+  endfunction
+
+  function void expect_within(string what, longint unsigned seen, longint unsigned low, longint unsigned high);
+    if (seen < low || seen > high) tb_error($sformatf("%s reads %0d, expected %0d to %0d", what, seen, low, high));
   endfunction
 
   // Every new counter once the traffic has drained
@@ -355,13 +402,18 @@ class txd_test_counters;
     end
 
     // Stall counters of the shared units
-    expect_equal("CNT[25] L2 MSHRs full", totals[CNT_L2_MSHR_FULL], txd_cnt_probe::l2_full);
-    expect_equal("CNT[26] DRAM read tags exhausted", totals[CNT_READ_TAGS_FULL], txd_cnt_probe::axi_exhausted);
-    if (env.lookaside) begin
-      if (txd_cnt_probe::egress_cycles == 0) tb_error("the egress monitor is not bound: run with its file list");
-      expect_equal("CNT[23] output held", totals[CNT_OUT_HELD], txd_cnt_probe::egress_held);
-    end else begin
-      expect_equal("CNT[23] output held", totals[CNT_OUT_HELD], out_held);
+    expect_within("CNT[25] L2 MSHRs full", totals[CNT_L2_MSHR_FULL], txd_cnt_probe::l2_full_low,
+                  txd_cnt_probe::l2_full_high);
+    expect_within("CNT[26] DRAM read tags exhausted", totals[CNT_READ_TAGS_FULL],
+                  txd_cnt_probe::axi_exhausted_low, txd_cnt_probe::axi_exhausted_high);
+    if (env.lookaside && txd_cnt_probe::egress_cycles == 0) begin
+      tb_error("the egress monitor is not bound: run with its file list");
+    end
+    if (env.lookaside && txd_cnt_probe::ring_full_held == 0) begin
+      tb_error("the completion ring was never full with a record offered to the egress");
+    end
+    expect_equal("CNT[23] output held", totals[CNT_OUT_HELD], out_held);
+    if (!env.lookaside) begin
       expect_equal("CNT[10] input held", totals[CNT_IN_STALLS], env.driver.stall_cycles - stall_base);
     end
 
@@ -449,7 +501,8 @@ class txd_test_counters;
     end
   endfunction
 
-  // CNT[28] against the testbench's cycle count, at the cycle each read is accepted
+  // CNT[28] against the testbench's cycle count. A read returns the cycles since reset in the
+  // cycle its address is accepted, measured as 0 cycles of lag with the data 3 cycles later.
   task check_cycles();
     logic [31:0] value[2];
     longint unsigned accepted[2];
@@ -460,13 +513,13 @@ class txd_test_counters;
       offset[i] = longint'(value[i]) - longint'((accepted[i] - env.reset_release_cycle) & 64'hFFFF_FFFF);
       env.clocks($urandom_range(300, 50));
     end
-    tb_note($sformatf("CNT[28] reads %0d and %0d, accepted %0d cycles apart, answered %0d and %0d cycles after acceptance, %0d and %0d above the cycles since reset",
+    tb_note($sformatf("CNT[28] reads %0d and %0d, accepted %0d cycles apart, answered %0d and %0d cycles after acceptance, %0d and %0d from the cycles since reset",
                       value[0], value[1], accepted[1] - accepted[0], answered[0] - accepted[0],
                       answered[1] - accepted[1], offset[0], offset[1]));
     expect_equal("CNT[28] cycles between two reads", value[1] - value[0], accepted[1] - accepted[0]);
-    if (offset[0] != offset[1] || offset[0] < -2 || offset[0] > 2) begin
-      tb_error($sformatf("CNT[28] reads %0d cycles from the cycles since reset, beyond the read latency",
-                         offset[0]));
+    if (offset[0] != 0 || offset[1] != 0) begin
+      tb_error($sformatf("CNT[28] reads %0d and %0d cycles from the cycles since reset at the address handshake",
+                         offset[0], offset[1]));
     end
   endtask
 
@@ -500,9 +553,15 @@ class txd_test_counters;
                         txd_cnt_probe::lost[c], txd_cnt_probe::hot_served[c], txd_cnt_probe::creates[c],
                         txd_cnt_probe::no_issue_s1[c]));
     end
-    tb_note($sformatf("ports: L2 bank reads at most %0d, DRAM reads outstanding at most %0d, ARVALID held %0d cycles, ring full with a record waiting %0d cycles",
-                      txd_cnt_probe::l2_peak, txd_cnt_probe::axi_peak, txd_cnt_probe::axi_ar_held,
-                      txd_cnt_probe::ring_full_held));
+    tb_note($sformatf("ports: L2 bank reads at most %0d, requests waiting %0d cycles, %0d of them with 16 reads out, misses that waited %0d to %0d cycles",
+                      txd_cnt_probe::l2_peak, txd_cnt_probe::l2_waiting, txd_cnt_probe::l2_waiting_full,
+                      txd_cnt_probe::l2_full_low, txd_cnt_probe::l2_full_high));
+    tb_note($sformatf("ports: DRAM reads outstanding at most %0d, a read offered with all tags out %0d to %0d cycles, an L2 read offered with 120 to 127 out %0d cycles, ARVALID held %0d cycles",
+                      txd_cnt_probe::axi_peak, txd_cnt_probe::axi_exhausted_low, txd_cnt_probe::axi_exhausted_high,
+                      txd_cnt_probe::axi_l2_waiting_120, txd_cnt_probe::axi_ar_held));
+    tb_note($sformatf("ports: ring full with a record offered %0d cycles, AWVALID held %0d, WVALID held %0d, either held with a record offered %0d",
+                      txd_cnt_probe::ring_full_held, txd_cnt_probe::aw_held, txd_cnt_probe::w_held,
+                      txd_cnt_probe::channel_held_offered));
   endfunction
 
 endclass
