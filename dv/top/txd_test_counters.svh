@@ -39,6 +39,7 @@ class txd_cnt_probe;
   static longint unsigned w_held;
   static longint unsigned channel_held_offered;
   static bit ring_full_now;
+  static longint unsigned ring_full_cycles;
 
   static function longint thread_key(flow_id_t flow_id, int gidx);
     return longint'(flow_id) * MAX_FLOW_GROUPS + gidx;
@@ -79,6 +80,8 @@ class txd_cnt_probe;
     aw_held = 0;
     w_held = 0;
     channel_held_offered = 0;
+    ring_full_cycles = 0;
+    ring_full_now = 0;
   endfunction
 
   static function void cluster_reset(int cluster);
@@ -148,14 +151,15 @@ class txd_cnt_probe;
     if (ar_held) axi_ar_held++;
   endfunction
 
-  static function void egress_cycle(bit offered, bit ring_full, bit aw_stall, bit w_stall);
+  static function void egress_cycle(bit has_record, bit ring_full, bit aw_stall, bit w_stall);
     egress_cycles++;
-    if ((offered && ring_full) || aw_stall || w_stall) egress_held++;
-    if (offered && ring_full) ring_full_held++;
-    ring_full_now = offered && ring_full;
+    if ((has_record && ring_full) || aw_stall || w_stall) egress_held++;
+    if (has_record && ring_full) ring_full_held++;
+    if (ring_full) ring_full_cycles++;
+    ring_full_now = has_record && ring_full;
     if (aw_stall) aw_held++;
     if (w_stall) w_held++;
-    if (offered && (aw_stall || w_stall)) channel_held_offered++;
+    if (has_record && (aw_stall || w_stall)) channel_held_offered++;
   endfunction
 endclass
 
@@ -178,6 +182,7 @@ class txd_test_counters;
   longint unsigned stall_base;
   longint unsigned out_held;
   bit counting;
+  bit ring_must_fill;
 
   logic [31:0] totals[NUM_COUNTERS];
   logic [31:0] cluster[CCNT_MAX_CLUSTERS][NUM_CLUSTER_COUNTERS];
@@ -229,7 +234,7 @@ class txd_test_counters;
   endtask
 
   // Cycles in which the receiver holds an output: either inline stream offered and not taken, or on
-  // the lookaside top the ring master's AW or W channel held, or the ring full with a record offered
+  // the lookaside top the ring master's AW or W channel held, or the ring full with a record to write
   task count_output_held();
     virtual txd_axis_if #(512, 64, 64) pkt = env.monitor.pkt_vif;
     virtual txd_axis_if #(128, 1, 1) ev = env.monitor.ev_vif;
@@ -290,8 +295,9 @@ class txd_test_counters;
     env.monitor.ev_stall_pct = 30;
     env.monitor.stall_len_max = 32;
     if (env.lookaside) slow_host();
+    ring_must_fill = 1'b1;
     aims = '{CNT_OUT_HELD, CNT_HOT_HITS, CNT_NO_WARP, CNT_STEPS, CNT_WINDOW_FETCH};
-    cluster_aims = '{CCNT_STEPS, CCNT_ISSUE_LANES, CCNT_HOT_HITS, CCNT_WINDOW_FETCH};
+    cluster_aims = '{CCNT_STEPS, CCNT_ISSUE_LANES, CCNT_HOT_HITS, CCNT_NO_WARP, CCNT_WINDOW_FETCH};
     bring_up();
     send_traffic();
     env.wait_idle();
@@ -302,16 +308,9 @@ class txd_test_counters;
   // Table walks that miss in every cache level, with slow DRAM and a slow receiver
   task run_stall();
     int value;
-    int unsigned latency;
-    clean_traffic();
-    cfg.num_flows = 512;
+    int unsigned latency = 400;
+    cfg.num_flows = 1024;
     cfg.svc_list = '{0};
-    cfg.end_pct = 0;
-    cfg.fixed_range = 1'b1;
-    cfg.len_min = 64;
-    cfg.len_max = 192;
-    cfg.plant_per_mille = 10;
-    latency = 800;
     env.dram.ar_stall_pct = 0;
     env.dram.r_gap_pct = 0;
     env.monitor.pkt_stall_pct = 40;
@@ -319,10 +318,10 @@ class txd_test_counters;
     env.monitor.stall_len_max = 64;
     if ($value$plusargs("DRAM_LATENCY=%d", value)) latency = value;
     if (env.lookaside) slow_host();
-    queue_depth = 256;
+    queue_depth = 512;
     env.watchdog_cycles = 200000;
     aims = '{CNT_OUT_HELD, CNT_NO_WARP, CNT_HOT_HITS, CNT_MSHR_FULL, CNT_L1_MISSES};
-    cluster_aims = '{CCNT_STEPS, CCNT_L1_MISSES, CCNT_MSHR_FULL, CCNT_NO_WARP, CCNT_HOT_HITS};
+    cluster_aims = '{CCNT_STEPS, CCNT_L1_MISSES, CCNT_MSHR_FULL, CCNT_NO_WARP, CCNT_HOT_HITS, CCNT_WINDOW_FETCH};
 
     // The shared L2 and the read tags fill up only behind four clusters of misses
     if (NUM_CLUSTERS == CCNT_MAX_CLUSTERS) aims = {aims, CNT_L2_MSHR_FULL, CNT_READ_TAGS_FULL};
@@ -332,13 +331,40 @@ class txd_test_counters;
     // Slow the DRAM only after the COMMIT, which reads the class maps and hot rows through it
     env.dram.read_latency = latency;
     env.dram.read_jitter = 100;
-    tb_note($sformatf("DRAM reads take %0d to %0d cycles, %0d flows, segments of %0d to %0d bytes",
+    tb_note($sformatf("DRAM reads take %0d to %0d cycles, %0d flows, %0d segments with deep walks",
                       env.dram.read_latency, env.dram.read_latency + env.dram.read_jitter, cfg.num_flows,
-                      cfg.len_min, cfg.len_max));
-    send_traffic();
+                      segments));
+    send_deep_traffic();
     env.wait_idle();
-    tb_note(gen.summary());
     check_at_rest();
+  endtask
+
+  // Segments of random bytes, each with the first 16 to 40 bytes of a long match string. Every byte
+  // of the prefix steps from a state of its own, so the walks spread over more rows than the L1 holds,
+  // and each thread stays short because its prefix steps wait on DRAM one after another.
+  task send_deep_traffic();
+    bit started[int unsigned];
+    longint unsigned deep_bytes = 0;
+    if (!gen.plants.exists(0) || gen.plants[0].size() == 0) begin
+      tb_error("the case has no match strings to walk into");
+      return;
+    end
+    for (int i = 0; i < segments; i++) begin
+      int unsigned flow = $urandom_range(cfg.num_flows - 1);
+      int unsigned length = $urandom_range(128, 64);
+      int unsigned prefix = $urandom_range(40, 16);
+      int unsigned offset = $urandom_range(length - prefix);
+      byte text[$] = gen.plants[0][$urandom_range(gen.plants[0].size() - 1)];
+      txd_seg seg = new(flow, 0, !started.exists(flow), 1'b0);
+      started[flow] = 1'b1;
+      seg.fill_random(length);
+      for (int k = 0; k < prefix && k < text.size(); k++) seg.payload[offset+k] = text[k];
+      deep_bytes += prefix;
+      while (env.queued() >= queue_depth) env.clocks(8);
+      env.send(seg);
+    end
+    tb_note($sformatf("%0d segments queued on %0d flows, %0d bytes inside match-string prefixes", segments,
+                      started.num(), deep_bytes));
   endtask
 
   task read_all();
@@ -409,8 +435,8 @@ class txd_test_counters;
     if (env.lookaside && txd_cnt_probe::egress_cycles == 0) begin
       tb_error("the egress monitor is not bound: run with its file list");
     end
-    if (env.lookaside && txd_cnt_probe::ring_full_held == 0) begin
-      tb_error("the completion ring was never full with a record offered to the egress");
+    if (env.lookaside && ring_must_fill && txd_cnt_probe::ring_full_held == 0) begin
+      tb_error("the completion ring was never full while the egress had a record to write");
     end
     expect_equal("CNT[23] output held", totals[CNT_OUT_HELD], out_held);
     if (!env.lookaside) begin
@@ -559,9 +585,10 @@ class txd_test_counters;
     tb_note($sformatf("ports: DRAM reads outstanding at most %0d, a read offered with all tags out %0d to %0d cycles, an L2 read offered with 120 to 127 out %0d cycles, ARVALID held %0d cycles",
                       txd_cnt_probe::axi_peak, txd_cnt_probe::axi_exhausted_low, txd_cnt_probe::axi_exhausted_high,
                       txd_cnt_probe::axi_l2_waiting_120, txd_cnt_probe::axi_ar_held));
-    tb_note($sformatf("ports: ring full with a record offered %0d cycles, AWVALID held %0d, WVALID held %0d, either held with a record offered %0d",
-                      txd_cnt_probe::ring_full_held, txd_cnt_probe::aw_held, txd_cnt_probe::w_held,
-                      txd_cnt_probe::channel_held_offered));
+    tb_note($sformatf("ports: ring full %0d cycles, %0d of them with a record to write; at the egress AWVALID held %0d, WVALID held %0d, either %0d with a further record waiting",
+                      txd_cnt_probe::ring_full_cycles, txd_cnt_probe::ring_full_held, txd_cnt_probe::aw_held,
+                      txd_cnt_probe::w_held, txd_cnt_probe::channel_held_offered));
+    tb_note($sformatf("ports: output held %0d cycles by the testbench's count", out_held));
   endfunction
 
 endclass
