@@ -330,7 +330,7 @@ class txd_test_counters;
 
     // Slow the DRAM only after the COMMIT, which reads the class maps and hot rows through it
     env.dram.read_latency = latency;
-    env.dram.read_jitter = 100;
+    env.dram.read_jitter = 50;
     tb_note($sformatf("DRAM reads take %0d to %0d cycles, %0d flows, %0d segments with deep walks",
                       env.dram.read_latency, env.dram.read_latency + env.dram.read_jitter, cfg.num_flows,
                       segments));
@@ -339,9 +339,10 @@ class txd_test_counters;
     check_at_rest();
   endtask
 
-  // Segments of random bytes, each with the first 16 to 40 bytes of a long match string. Every byte
-  // of the prefix steps from a state of its own, so the walks spread over more rows than the L1 holds,
-  // and each thread stays short because its prefix steps wait on DRAM one after another.
+  // Segments of random bytes that carry the first 8 to 20 bytes of two long match strings back to
+  // back, at a random offset. Every byte of a prefix steps from a state of its own, and the threads
+  // reach their prefixes at different times, so at any time they wait on many different lines. No
+  // segment sets flow_start, so the first one of each flow reads its context from DRAM beside them.
   task send_deep_traffic();
     bit started[int unsigned];
     longint unsigned deep_bytes = 0;
@@ -351,15 +352,17 @@ class txd_test_counters;
     end
     for (int i = 0; i < segments; i++) begin
       int unsigned flow = $urandom_range(cfg.num_flows - 1);
-      int unsigned length = $urandom_range(128, 64);
-      int unsigned prefix = $urandom_range(40, 16);
-      int unsigned offset = $urandom_range(length - prefix);
-      byte text[$] = gen.plants[0][$urandom_range(gen.plants[0].size() - 1)];
-      txd_seg seg = new(flow, 0, !started.exists(flow), 1'b0);
+      int unsigned offset = $urandom_range(40);
+      txd_seg seg = new(flow, 0, 1'b0, 1'b0);
       started[flow] = 1'b1;
-      seg.fill_random(length);
-      for (int k = 0; k < prefix && k < text.size(); k++) seg.payload[offset+k] = text[k];
-      deep_bytes += prefix;
+      seg.fill_random($urandom_range(96, 88));
+      for (int p = 0; p < 2; p++) begin
+        byte text[$] = gen.plants[0][$urandom_range(gen.plants[0].size() - 1)];
+        int unsigned prefix = $urandom_range(20, 8);
+        for (int k = 0; k < prefix && k < text.size(); k++) seg.payload[offset+k] = text[k];
+        offset += prefix;
+        deep_bytes += prefix;
+      end
       while (env.queued() >= queue_depth) env.clocks(8);
       env.send(seg);
     end
