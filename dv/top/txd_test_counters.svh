@@ -335,8 +335,26 @@ class txd_test_counters;
                       env.dram.read_latency, env.dram.read_latency + env.dram.read_jitter, cfg.num_flows,
                       segments));
     send_deep_traffic();
+
+    // Start new flows while the table reads hold the L2 busy, so that their context reads meet them
+    if (NUM_CLUSTERS == CCNT_MAX_CLUSTERS) begin
+      env.clocks(3000);
+      send_context_burst();
+    end
     env.wait_idle();
     check_at_rest();
+  endtask
+
+  // Short segments of flows not seen before, each of which reads its context from DRAM
+  task send_context_burst();
+    int unsigned first = cfg.num_flows / 2;
+    int unsigned count = cfg.num_flows - first;
+    for (int i = 0; i < count; i++) begin
+      txd_seg seg = new(first + i, 0, 1'b0, 1'b0);
+      seg.fill_random(64);
+      env.send(seg);
+    end
+    tb_note($sformatf("%0d segments of new flows queued, one context read each", count));
   endtask
 
   // Segments of random bytes that carry the first 8 to 20 bytes of two long match strings back to
@@ -351,7 +369,7 @@ class txd_test_counters;
       return;
     end
     for (int i = 0; i < segments; i++) begin
-      int unsigned flow = $urandom_range(cfg.num_flows - 1);
+      int unsigned flow = $urandom_range(cfg.num_flows / 2 - 1);
       int unsigned offset = $urandom_range(40);
       txd_seg seg = new(flow, 0, 1'b0, 1'b0);
       started[flow] = 1'b1;
