@@ -111,6 +111,14 @@ class txd_lookaside_agent;
   longint unsigned cq_full_seen;
   longint unsigned activity_base;
 
+  // Payload lines of each posted segment, returned when its segment record is taken
+  int unsigned lines_of_cookie[longint unsigned];
+  longint unsigned payload_lines_done;
+
+  // Records whose write failed, as the W channel carried them, by ring entry
+  bit take_failed_records;
+  logic [255:0] failed_records[int unsigned];
+
   function new(virtual txd_sys_if sys, virtual txd_axi_if vif, txd_axil_driver axil, txd_scoreboard sb);
     this.sys = sys;
     this.vif = vif;
@@ -168,6 +176,9 @@ class txd_lookaside_agent;
     records_ok = 0;
     payload_lines_expected = 0;
     payload_lines_read = 0;
+    lines_of_cookie.delete();
+    payload_lines_done = 0;
+    failed_records.delete();
     host.write_errors = 0;
     activity_base = host.read_count + host.write_count;
   endfunction
@@ -274,6 +285,7 @@ class txd_lookaside_agent;
         dma_errors++;
       end else begin
         payload_lines_expected += last - first + 1;
+        lines_of_cookie[seg.cookie] = last - first + 1;
       end
     end
     if (seg.len_error) len_errors++;
@@ -435,6 +447,10 @@ class txd_lookaside_agent;
           // Responses return in order, so a later record written around a stale entry means its write failed
           lost_records++;
           tb_note($sformatf("completion entry %0d was not written, skipping it", cq_head));
+          if (failed_records.exists(cq_head)) begin
+            take_record(failed_records[cq_head]);
+            failed_records.delete(cq_head);
+          end
           advance_head();
         end else if (unpublished > 0 && tb_cycle - idle_since >= publish_idle) begin
           publish();
@@ -494,8 +510,16 @@ class txd_lookaside_agent;
         tb_error($sformatf("DMA: completion record at entry %0d has phase %0d, expected %0d", index, record[0],
                            phase_at(index)));
       end
-      if (beat.err) record_write_errors++;
-      else records_ok++;
+      if (beat.err) begin
+        record_write_errors++;
+        if (take_failed_records) failed_records[index] = record;
+      end else begin
+        records_ok++;
+      end
+      if (record[1] && lines_of_cookie.exists(record[127:64])) begin
+        payload_lines_done += lines_of_cookie[record[127:64]];
+        lines_of_cookie.delete(record[127:64]);
+      end
       records_written++;
       if (records_written == published_total + cq_size() - 1) cq_full_seen++;
     end
