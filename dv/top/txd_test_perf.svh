@@ -31,6 +31,8 @@ class txd_test_perf;
     longint unsigned beats_out;
     longint unsigned dram_reads;
     longint unsigned dram_writes;
+    longint unsigned host_reads;
+    longint unsigned host_writes;
   } snapshot_t;
 
   txd_env env;
@@ -38,6 +40,7 @@ class txd_test_perf;
   txd_traffic_cfg cfg;
   txd_traffic_gen gen;
   txd_bp_profile bp;
+  txd_host_profile host_bp;
 
   // Window of the target tests, in cycles after the traffic starts
   int unsigned warmup = 20000;
@@ -59,12 +62,14 @@ class txd_test_perf;
   longint unsigned stall_base;
   longint unsigned write_base;
   longint unsigned write_err_base;
+  int unsigned descriptor_faults;
 
   function new(txd_env env, string name);
     this.env = env;
     this.name = name;
     cfg = new();
     bp = new();
+    if (env.lookaside) host_bp = new();
   endfunction
 
   static task run_test(txd_env env, string name);
@@ -117,9 +122,7 @@ class txd_test_perf;
     env.dram.w_stall_pct = 0;
     env.dram.r_gap_pct = 0;
     env.dram.b_gap_pct = 0;
-    env.driver.gap_pct = 0;
-    env.monitor.pkt_stall_pct = 0;
-    env.monitor.ev_stall_pct = 0;
+    quiet_ports();
     cfg.num_flows = 2048;
     cfg.fixed_range = 1'b1;
     cfg.len_min = 64;
@@ -134,11 +137,44 @@ class txd_test_perf;
     cfg.reg_err_pct = 0;
   endfunction
 
+  // No gaps or stalls on the packet ports, or on the lookaside variant a host that keeps up: reads
+  // after 200 cycles at a beat a cycle, large rings and a CQ_HEAD write every 16 records
+  function void quiet_ports();
+    txd_lookaside_agent agent = env.agent;
+    if (!env.lookaside) begin
+      env.driver.gap_pct = 0;
+      env.monitor.pkt_stall_pct = 0;
+      env.monitor.ev_stall_pct = 0;
+      return;
+    end
+    agent.host.read_latency = 200;
+    agent.host.read_jitter = 0;
+    agent.host.beats_per_window = 1;
+    agent.host.window_cycles = 1;
+    agent.host.ar_stall_pct = 0;
+    agent.host.aw_stall_pct = 0;
+    agent.host.w_stall_pct = 0;
+    agent.host.r_gap_pct = 0;
+    agent.host.b_gap_pct = 0;
+    agent.sq_log2 = 10;
+    agent.cq_log2 = 10;
+    agent.batch_max = 16;
+    agent.post_gap_pct = 0;
+    agent.consume_gap_pct = 0;
+    agent.head_batch = 16;
+  endfunction
+
+  // Payload lines taken in and not yet released
+  function longint unsigned lines_held();
+    if (env.lookaside) return env.agent.payload_lines_read - env.agent.payload_lines_done;
+    return env.driver.beats_sent - env.monitor.beats_seen;
+  endfunction
+
   // Keep the input queue full until told to stop
   task feed();
     feeding = 1'b1;
     while (feeding) begin
-      while (env.driver.queue.size() < feed_depth) begin
+      while (env.queued() < feed_depth) begin
         txd_seg seg = gen.next();
         if (seg == null) return;
         env.send(seg);
@@ -154,7 +190,7 @@ class txd_test_perf;
     repeat (cycles) begin
       longint unsigned held;
       @(posedge env.sys.clk);
-      held = env.driver.beats_sent - env.monitor.beats_seen;
+      held = lines_held();
       occupancy_sum += held;
       occupancy_samples++;
       if (held > occupancy_max) occupancy_max = held;
@@ -165,11 +201,19 @@ class txd_test_perf;
   task take_snapshot(output snapshot_t snap);
     logic [31:0] value;
     snap.start_cycle = tb_cycle;
-    snap.bytes_in = env.driver.bytes_sent;
-    snap.beats_in = env.driver.beats_sent;
-    snap.beats_out = env.monitor.beats_seen;
     snap.dram_reads = env.dram.read_count;
     snap.dram_writes = env.dram.write_count;
+    if (env.lookaside) begin
+      snap.bytes_in = 64 * env.agent.payload_lines_read;
+      snap.beats_in = env.agent.payload_lines_read;
+      snap.beats_out = env.agent.payload_lines_done;
+      snap.host_reads = env.agent.host.read_beat_count;
+      snap.host_writes = env.agent.host.write_beat_count;
+    end else begin
+      snap.bytes_in = env.driver.bytes_sent;
+      snap.beats_in = env.driver.beats_sent;
+      snap.beats_out = env.monitor.beats_seen;
+    end
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       env.read_counter(i, value);
       snap.cycle[i] = tb_cycle;
@@ -202,8 +246,8 @@ class txd_test_perf;
     while (tb_cycle < env.traffic_start_cycle + warmup) begin
       longint unsigned left = env.traffic_start_cycle + warmup - tb_cycle;
       env.clocks(left > 5000 ? 5000 : int'(left));
-      tb_note($sformatf("%s warm-up: %0d segments in, %0d packets out", what,
-                        env.driver.segments_sent, env.monitor.packets_seen));
+      tb_note($sformatf("%s warm-up: %0d segments in, %0d packets out", what, env.segments_in(),
+                        env.released()));
     end
     take_snapshot(first);
     txd_ready_wait::clear();
@@ -217,8 +261,7 @@ class txd_test_perf;
           env.clocks(step);
           left -= step;
           tb_note($sformatf("%s window: %0d of %0d cycles, %0d segments in, %0d packets out",
-                            what, window - left, window, env.driver.segments_sent,
-                            env.monitor.packets_seen));
+                            what, window - left, window, env.segments_in(), env.released()));
         end
       end
     join
@@ -258,6 +301,11 @@ class txd_test_perf;
     tb_note($sformatf("%s: payload held in the block %.1f KiB on average, %.1f KiB at most (buffer %0d KiB)",
                       what, occupancy_kib, real'(occupancy_max) * 64.0 / 1024.0,
                       NUM_PAGES * PAGE_BYTES / 1024));
+    if (env.lookaside) begin
+      tb_note($sformatf("%s: host memory %.2f B/cycle read (descriptors and payload), %.2f records written per cycle",
+                        what, real'(last.host_reads - first.host_reads) * 64.0 / real'(last.start_cycle - first.start_cycle),
+                        real'(last.host_writes - first.host_writes) / real'(last.start_cycle - first.start_cycle)));
+    end
     tb_note("hot-row hits: not counted by this block's counters");
     if (txd_ready_wait::count > 0) begin
       tb_note($sformatf("%s: longest wait of a ready thread %0d cycles, mean %.1f", what,
@@ -268,7 +316,7 @@ class txd_test_perf;
   // Stop the input, then drain the accepted traffic, or reset the block to drop it unchecked
   task finish_window();
     feeding = 1'b0;
-    env.driver.queue.delete();
+    env.drop_queued();
     if (drain) begin
       env.watchdog_cycles = 200000;
       env.wait_idle("drain");
@@ -322,12 +370,13 @@ class txd_test_perf;
     cfg.len_weight = '{1, 1, 4, 4, 80, 8, 2, 0};
     cfg.end_pct = 10;
     cfg.malformed_pct = 0;
+    if (env.lookaside) slow_host();
     bring_up();
     txd_ready_wait::clear();
     for (int i = 0; i < segments; i++) begin
       txd_seg seg;
       if (i % bp_period == 0) new_backpressure(1'b1);
-      while (env.driver.queue.size() >= 64) env.clocks(8);
+      while (env.queued() >= 64) env.clocks(8);
       seg = gen.next();
       if (seg == null) break;
       env.send(seg);
@@ -344,12 +393,33 @@ class txd_test_perf;
     if (txd_ready_wait::longest > txd_ready_wait::bound) begin
       tb_error($sformatf("a ready thread waited %0d cycles for issue", txd_ready_wait::longest));
     end
+    if (env.lookaside) begin
+      tb_note($sformatf("completion ring: %0d records, %0d of them filled the ring", env.agent.records_seen,
+                        env.agent.cq_full_seen));
+      if (env.agent.cq_full_seen == 0) tb_error("the slow host never let the completion ring fill");
+    end
   endtask
+
+  // Slow reads and a completion ring of 16 entries that the host returns late
+  function void slow_host();
+    env.agent.host.read_latency = 800;
+    env.agent.host.read_jitter = 400;
+    env.agent.host.ar_stall_pct = 20;
+    env.agent.host.r_gap_pct = 20;
+    env.agent.host.beats_per_window = 1;
+    env.agent.host.window_cycles = 2;
+    env.agent.cq_log2 = 4;
+    env.agent.publish_idle = 200;
+  endfunction
 
   function void new_backpressure(bit outputs_only);
     if (!bp.randomize()) begin
       tb_error("backpressure profile: randomize() failed");
       return;
+    end
+    if (env.lookaside) begin
+      new_host_profile(outputs_only);
+      if (outputs_only) return;
     end
     if (outputs_only) begin
       env.monitor.pkt_stall_pct = bp.pkt_stall_pct;
@@ -361,6 +431,16 @@ class txd_test_perf;
       bp.apply(env);
       tb_note({"backpressure ", bp.describe()});
     end
+  endfunction
+
+  // The host's side on the lookaside variant, where the records are the outputs
+  function void new_host_profile(bit outputs_only);
+    if (!host_bp.randomize()) begin
+      tb_error("host profile: randomize() failed");
+      return;
+    end
+    host_bp.apply(env.agent, outputs_only);
+    tb_note({"host ", host_bp.describe(outputs_only)});
   endfunction
 
   // Random traffic against the reference model, with errors on every AXI port
@@ -383,10 +463,12 @@ class txd_test_perf;
     end
     poison_lines(2);
     fail_context_writes(gen.flow_id(3), gen.flow_id(cfg.num_flows - 6));
+    if (env.lookaside) env.agent.take_failed_records = 1'b1;
     for (int i = 0; i < segments; i++) begin
       txd_seg seg;
       if (i % bp_period == 0) new_backpressure(1'b0);
-      while (env.driver.queue.size() >= 16) env.clocks(8);
+      while (env.queued() >= 16) env.clocks(8);
+      if (env.lookaside) ring_errors(i);
       seg = gen.next();
       if (seg == null) break;
       env.send(seg);
@@ -398,6 +480,55 @@ class txd_test_perf;
     if (gen.table_errors > 0 && env.ref_model.counters[CNT_TABLE_READ_ERR] == 0) begin
       tb_note("no poisoned plant was reached in a walk");
     end
+    if (env.lookaside) check_ring_errors();
+  endtask
+
+  // Fail two descriptor reads and one record write on the DMA master
+  task ring_errors(int unsigned index);
+    if (index == segments / 4 || index == 3 * segments / 4) fail_descriptor_read();
+    if (index == segments / 2) fail_record_write();
+    if (index == segments / 2 + 24) restart_completion_ring();
+  endtask
+
+  // The next read of the line two entries past SQ_TAIL fails
+  function void fail_descriptor_read();
+    txd_lookaside_agent agent = env.agent;
+    int unsigned entry = (agent.sq_tail + 2) % agent.sq_size();
+    longint line = longint'((agent.sq_base + 32 * entry) >> 6);
+    agent.host.add_error(line, line, 1'b1, 1'b0, 1);
+    descriptor_faults++;
+    tb_note($sformatf("next read of submission entries %0d and %0d fails", entry & ~1, entry | 1));
+  endfunction
+
+  // The next write of a completion line a few entries ahead fails
+  function void fail_record_write();
+    txd_lookaside_agent agent = env.agent;
+    int unsigned entry = (agent.records_written + 6) % agent.cq_size();
+    longint line = longint'((agent.cq_base + 32 * entry) >> 6);
+    agent.host.add_error(line, line, 1'b0, 1'b1, 1);
+    tb_note($sformatf("next write of completion entries %0d and %0d fails", entry & ~1, entry | 1));
+  endfunction
+
+  // Set the completion ring up again once idle, because a failed entry may later read as valid
+  task restart_completion_ring();
+    env.wait_idle("records before the completion ring is set up again");
+    if (env.agent.record_write_errors == 0) tb_error("the failed completion write was never made");
+    env.clocks(200);
+    env.agent.pause();
+    env.agent.setup_rings();
+  endtask
+
+  task check_ring_errors();
+    txd_lookaside_agent agent = env.agent;
+    tb_note($sformatf("DMA errors: %0d descriptor reads set to fail, %0d ring stops, %0d payload read errors, %0d length errors, %0d failed record writes, %0d entries skipped",
+                      descriptor_faults, agent.stops, agent.dma_errors, agent.len_errors,
+                      agent.record_write_errors, agent.lost_records));
+    if (agent.stops == 0) tb_error("no descriptor read error stopped the submission ring");
+    if (agent.lost_records != agent.record_write_errors) begin
+      tb_error($sformatf("%0d completion entries skipped for %0d failed writes", agent.lost_records,
+                         agent.record_write_errors));
+    end
+    env.expect_reg(REG_INT_STATUS, 32'h1 << INT_RING_ERR, 32'h1 << INT_RING_ERR, "INT_STATUS.ring_err");
   endtask
 
   // A refused write to the read-only ID register answers SLVERR and raises reg_err
@@ -459,9 +590,10 @@ class txd_test_perf;
     env.clocks(200);
     env.check_counters(1'b1);
 
-    // Cycles with TVALID high and TREADY low, counted by the driver
+    // Cycles with TVALID high and TREADY low, counted by the driver; the lookaside variant counts
+    // a payload beat held inside the block, which the testbench cannot see
     env.read_counter(CNT_IN_STALLS, value);
-    if (value !== 32'(env.driver.stall_cycles - stall_base)) begin
+    if (!env.lookaside && value !== 32'(env.driver.stall_cycles - stall_base)) begin
       tb_error($sformatf("CNT[%0d] input stalls reads %0d, the driver counted %0d", CNT_IN_STALLS,
                          value, env.driver.stall_cycles - stall_base));
     end

@@ -99,6 +99,89 @@ class txd_bp_profile;
   endfunction
 endclass
 
+// Host side of one period on the lookaside variant
+class txd_host_profile;
+  typedef enum {
+    HOST_FAST,
+    HOST_LIGHT,
+    HOST_HEAVY,
+    HOST_SLOW
+  } kind_e;
+
+  rand kind_e kind;
+  rand int unsigned read_latency;
+  rand int unsigned read_jitter;
+  rand int unsigned read_stall_pct;
+  rand int unsigned write_stall_pct;
+  rand int unsigned write_latency;
+  rand int unsigned beat_cycles;
+  rand int unsigned consume_gap_pct;
+  rand int unsigned consume_gap_max;
+  rand int unsigned head_batch;
+  rand int unsigned post_gap_pct;
+
+  constraint c_kind {
+    kind dist {
+      HOST_FAST := 2,
+      HOST_LIGHT := 4,
+      HOST_HEAVY := 2,
+      HOST_SLOW := 2
+    };
+  }
+
+  constraint c_levels {
+    read_latency inside {[100 : 1200]};
+    read_jitter <= 400;
+    read_stall_pct <= 40;
+    write_stall_pct <= 60;
+    write_latency inside {[20 : 400]};
+    beat_cycles inside {[1 : 4]};
+    consume_gap_pct <= 60;
+    consume_gap_max inside {[1 : 64]};
+    head_batch inside {[1 : 32]};
+    post_gap_pct <= 50;
+    (kind == HOST_FAST) -> (read_latency == 100 && read_jitter == 0 && read_stall_pct == 0
+                            && write_stall_pct == 0 && write_latency == 20 && beat_cycles == 1
+                            && consume_gap_pct == 0 && head_batch == 1 && post_gap_pct == 0);
+    (kind == HOST_LIGHT) -> (read_latency <= 300 && read_stall_pct <= 10 && write_stall_pct <= 10
+                             && beat_cycles == 1 && consume_gap_pct <= 10 && consume_gap_max <= 8);
+    (kind == HOST_HEAVY) -> (write_stall_pct >= 30 && consume_gap_pct >= 30 && head_batch >= 8);
+    (kind == HOST_SLOW) -> (read_latency >= 600 && read_jitter >= 200 && read_stall_pct >= 20
+                            && write_latency >= 200 && beat_cycles == 4);
+  }
+
+  // Outputs only: the record writes and the pace at which the host reads them
+  function void apply(txd_lookaside_agent agent, bit outputs_only);
+    agent.host.aw_stall_pct = write_stall_pct;
+    agent.host.w_stall_pct = write_stall_pct;
+    agent.host.b_gap_pct = write_stall_pct;
+    agent.host.write_latency = write_latency;
+    agent.consume_gap_pct = consume_gap_pct;
+    agent.consume_gap_max = consume_gap_max;
+    agent.head_batch = head_batch;
+    if (outputs_only) return;
+    agent.host.read_latency = read_latency;
+    agent.host.read_jitter = read_jitter;
+    agent.host.ar_stall_pct = read_stall_pct;
+    agent.host.r_gap_pct = read_stall_pct;
+    agent.host.beats_per_window = 1;
+    agent.host.window_cycles = beat_cycles;
+    agent.post_gap_pct = post_gap_pct;
+  endfunction
+
+  function string describe(bit outputs_only);
+    if (outputs_only) begin
+      return $sformatf("%s: record writes stalled %0d%%, responses after %0d cycles, host pauses after %0d%% of records for up to %0d cycles, CQ_HEAD every %0d records",
+                       kind.name(), write_stall_pct, write_latency, consume_gap_pct, consume_gap_max,
+                       head_batch);
+    end
+    return $sformatf("%s: reads after %0d+%0d cycles, one beat per %0d cycles, read stalls %0d%%, record writes stalled %0d%%, responses after %0d cycles, host pauses after %0d%% of records for up to %0d cycles, CQ_HEAD every %0d records, doorbell gaps %0d%%",
+                     kind.name(), read_latency, read_jitter, beat_cycles, read_stall_pct,
+                     write_stall_pct, write_latency, consume_gap_pct, consume_gap_max, head_batch,
+                     post_gap_pct);
+  endfunction
+endclass
+
 typedef class txd_traffic_gen;
 
 // One segment, randomized once per segment
@@ -235,6 +318,9 @@ class txd_traffic_gen;
   longint unsigned ends;
   longint unsigned missing_starts;
   longint unsigned malformed;
+  longint unsigned payload_errors;
+  longint unsigned length_errors;
+  longint unsigned maximum_lengths;
   int unsigned randomize_fails;
 
   function new(txd_env env, txd_traffic_cfg cfg);
@@ -309,8 +395,31 @@ class txd_traffic_gen;
       end
     end
     seg = drawn.ctx_err ? error_flow_segment() : fill(drawn.flow_slot);
+    if (env.lookaside) as_descriptor(seg);
     count(seg);
     return seg;
+  endfunction
+
+  // A descriptor has no malformed framing and no length above 65,535 to truncate. Its payload read
+  // fails in place of the malformation, and an oversize length gives len_err or, every other time,
+  // the largest length that is scanned.
+  function void as_descriptor(txd_seg seg);
+    if (seg.malformed) begin
+      seg.malformed = 1'b0;
+      seg.dma_error = 1'b1;
+      payload_errors++;
+    end
+    if (seg.length() > MAX_SEG_BYTES) begin
+      if (length_errors > maximum_lengths) begin
+        seg.payload = seg.payload[0:MAX_SEG_BYTES-1];
+        maximum_lengths++;
+      end else begin
+        seg.len_error = 1'b1;
+        seg.desc_length = seg.length();
+        seg.payload.delete();
+        length_errors++;
+      end
+    end
   endfunction
 
   // A fresh flow whose context read fails; its one segment ends it, so its ID is never reused
@@ -404,6 +513,14 @@ class txd_traffic_gen;
   endfunction
 
   function string summary();
+    if (env.lookaside) begin
+      return $sformatf("%s; descriptors: %0d payload read errors, %0d length errors, %0d of the largest length",
+                       mix_summary(), payload_errors, length_errors, maximum_lengths);
+    end
+    return mix_summary();
+  endfunction
+
+  function string mix_summary();
     return $sformatf({"traffic made: %0d segments, %0d bytes, %0d planted bytes, %0d straddles, ",
                       "%0d starts, %0d ends, %0d without start, %0d malformed, %0d context read errors, ",
                       "%0d poisoned plants, %0d refused register writes; lengths 0:%0d 1:%0d short:%0d ",
