@@ -483,11 +483,12 @@ class txd_test_perf;
     if (env.lookaside) check_ring_errors();
   endtask
 
-  // Fail two descriptor reads and one record write on the DMA master
+  // Fail two descriptor reads and one record write on the DMA master. The completion ring must be
+  // set up again before it wraps onto the failed entry, so only a few segments follow that failure.
   task ring_errors(int unsigned index);
     if (index == segments / 4 || index == 3 * segments / 4) fail_descriptor_read();
     if (index == segments / 2) fail_record_write();
-    if (index == segments / 2 + 24) restart_completion_ring();
+    if (index == segments / 2 + 8) restart_completion_ring();
   endtask
 
   // The next read of the line two entries past SQ_TAIL fails
@@ -500,14 +501,17 @@ class txd_test_perf;
     tb_note($sformatf("next read of submission entries %0d and %0d fails", entry & ~1, entry | 1));
   endfunction
 
-  // The next write of a completion line a few entries ahead fails
-  function void fail_record_write();
+  // Once the records are all read, the next write of the line two entries ahead fails
+  task fail_record_write();
     txd_lookaside_agent agent = env.agent;
-    int unsigned entry = (agent.records_written + 6) % agent.cq_size();
-    longint line = longint'((agent.cq_base + 32 * entry) >> 6);
+    int unsigned entry;
+    longint line;
+    env.wait_idle("records before a completion write fails");
+    entry = (agent.records_written + 2) % agent.cq_size();
+    line = longint'((agent.cq_base + 32 * entry) >> 6);
     agent.host.add_error(line, line, 1'b0, 1'b1, 1);
     tb_note($sformatf("next write of completion entries %0d and %0d fails", entry & ~1, entry | 1));
-  endfunction
+  endtask
 
   // Set the completion ring up again once idle, because a failed entry may later read as valid
   task restart_completion_ring();
