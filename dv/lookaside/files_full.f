@@ -1,0 +1,7 @@
+-f rtl/txd_lookaside.f
++incdir+dv/top
+dv/top/txd_ref_pkg.sv
+dv/top/txd_tb_if.sv
+dv/top/txd_tb_pkg.sv
+dv/lookaside/tb_lookaside.sv
+dv/top/txd_ready_wait_mon.sv
