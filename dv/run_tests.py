@@ -25,7 +25,7 @@ def read_lines(path):
 
 def find_tests():
     tests = {}
-    lists = sorted(glob.glob("dv/unit/*/test.list")) + glob.glob("dv/top/test.list") + glob.glob("dv/lookaside/test.list") + glob.glob("dv/top/full.list")
+    lists = sorted(glob.glob("dv/unit/*/test.list")) + glob.glob("dv/top/test.list") + glob.glob("dv/lookaside/test.list") + sorted(glob.glob("dv/*/full.list"))
     for path in lists:
         # Tests of full.list run only when named
         by_name = path.endswith("full.list")
