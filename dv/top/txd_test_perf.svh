@@ -93,6 +93,7 @@ class txd_test_perf;
     if ($value$plusargs("DRAIN=%d", value)) drain = value != 0;
     if ($value$plusargs("SEGMENTS=%d", value)) segments = value;
     if ($value$plusargs("OVERSIZE=%d", value)) cfg.oversize_budget = value;
+    if ($value$plusargs("OVERSIZE_WEIGHT=%d", value)) cfg.len_weight[LEN_OVERSIZE] = value;
     if ($value$plusargs("FLOWS=%d", value)) flows = value;
   endfunction
 
@@ -248,6 +249,7 @@ class txd_test_perf;
       env.clocks(left > 5000 ? 5000 : int'(left));
       tb_note($sformatf("%s warm-up: %0d segments in, %0d packets out", what, env.segments_in(),
                         env.released()));
+      if (env.lookaside) ring_note();
     end
     take_snapshot(first);
     txd_ready_wait::clear();
@@ -262,6 +264,7 @@ class txd_test_perf;
           left -= step;
           tb_note($sformatf("%s window: %0d of %0d cycles, %0d segments in, %0d packets out",
                             what, window - left, window, env.segments_in(), env.released()));
+          if (env.lookaside) ring_note();
         end
       end
     join
@@ -312,6 +315,14 @@ class txd_test_perf;
                         txd_ready_wait::longest, real'(txd_ready_wait::total) / real'(txd_ready_wait::count)));
     end
   endtask
+
+  // Where the host stands on both rings
+  function void ring_note();
+    txd_lookaside_agent agent = env.agent;
+    tb_note($sformatf("rings: %0d descriptors outstanding, %0d queued, completion entry %0d read, %0d records written, %0d returned",
+                      agent.sq_outstanding(), agent.queue.size(), agent.cq_head, agent.records_written,
+                      agent.published_total));
+  endfunction
 
   // Stop the input, then drain the accepted traffic, or reset the block to drop it unchecked
   task finish_window();
@@ -528,6 +539,10 @@ class txd_test_perf;
                       descriptor_faults, agent.stops, agent.dma_errors, agent.len_errors,
                       agent.record_write_errors, agent.lost_records));
     if (agent.stops == 0) tb_error("no descriptor read error stopped the submission ring");
+    if (cfg.oversize_budget >= 2 && (gen.length_errors == 0 || gen.maximum_lengths == 0)) begin
+      tb_error($sformatf("%0d length errors and %0d descriptors of 65,535 bytes made, expected both",
+                         gen.length_errors, gen.maximum_lengths));
+    end
     if (agent.lost_records != agent.record_write_errors) begin
       tb_error($sformatf("%0d completion entries skipped for %0d failed writes", agent.lost_records,
                          agent.record_write_errors));
