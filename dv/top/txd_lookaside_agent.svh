@@ -66,7 +66,8 @@ class txd_lookaside_agent;
   txd_seg queue[$];
   txd_seg unpredicted[$];
   bit running;
-  bit in_access;
+  // Accesses under way in either loop; one loop can wait for the lock while the other ends its own
+  int unsigned in_access;
   bit commit_issued;
   bit opened;
   int unsigned sq_tail;
@@ -317,7 +318,7 @@ class txd_lookaside_agent;
     logic [31:0] value;
     logic [31:0] status;
     int unsigned head_before = sq_head;
-    in_access = 1'b1;
+    in_access++;
     reg_read(LA_SQ_HEAD, value);
     last_poll = tb_cycle;
     if (value[15:0] >= sq_size()) tb_error($sformatf("SQ_HEAD reads %0d in a ring of %0d", value[15:0], sq_size()));
@@ -336,7 +337,7 @@ class txd_lookaside_agent;
         head_moved = tb_cycle;
       end
     end
-    in_access = 1'b0;
+    in_access--;
   endtask
 
   // Post descriptors in batches, one doorbell each
@@ -366,11 +367,11 @@ class txd_lookaside_agent;
         for (int i = 0; i < count; i++) post(queue.pop_front());
       end
       predict();
-      in_access = 1'b1;
+      in_access++;
       if (host.read_outstanding.exists(LA_DMA_ID_DESC) && host.read_outstanding[LA_DMA_ID_DESC] > 0) doorbells_racing++;
       reg_write(LA_SQ_TAIL, 32'(sq_tail));
       doorbells++;
-      in_access = 1'b0;
+      in_access--;
       if (post_gap_pct > 0 && chance(post_gap_pct)) post_gap = $urandom_range(post_gap_max, 1);
     end
   endtask
@@ -410,11 +411,11 @@ class txd_lookaside_agent;
   endfunction
 
   task publish();
-    in_access = 1'b1;
+    in_access++;
     published_total = consumed_total;
     reg_write(LA_CQ_HEAD, 32'(cq_head));
     unpublished = 0;
-    in_access = 1'b0;
+    in_access--;
   endtask
 
   // Consume records as a host would, honouring the phase bit
