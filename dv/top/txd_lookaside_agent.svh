@@ -66,7 +66,7 @@ class txd_lookaside_agent;
   txd_seg queue[$];
   txd_seg unpredicted[$];
   bit running;
-  // Accesses under way in either loop; one loop can wait for the lock while the other ends its own
+  // Accesses under way in both loops, because one can wait for the lock while the other ends its own
   int unsigned in_access;
   bit commit_issued;
   bit opened;
