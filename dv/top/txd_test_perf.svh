@@ -138,8 +138,8 @@ class txd_test_perf;
     cfg.reg_err_pct = 0;
   endfunction
 
-  // No gaps or stalls on the packet ports, or on the lookaside variant a host that keeps up: reads
-  // after 200 cycles at a beat a cycle, large rings and a CQ_HEAD write every 16 records
+  // Take the gaps and stalls off the packet ports, or on the lookaside variant give a host that keeps
+  // up, with reads after 200 cycles at a beat a cycle, large rings and a CQ_HEAD write every 16 records
   function void quiet_ports();
     txd_lookaside_agent agent = env.agent;
     if (!env.lookaside) begin
@@ -609,8 +609,8 @@ class txd_test_perf;
     env.clocks(200);
     env.check_counters(1'b1);
 
-    // Cycles with TVALID high and TREADY low, counted by the driver; the lookaside variant counts
-    // a payload beat held inside the block, which the testbench cannot see
+    // Compare the cycles with TVALID high and TREADY low with the driver's count. The lookaside
+    // variant counts a payload beat held inside the block, which the testbench cannot see.
     env.read_counter(CNT_IN_STALLS, value);
     if (!env.lookaside && value !== 32'(env.driver.stall_cycles - stall_base)) begin
       tb_error($sformatf("CNT[%0d] input stalls reads %0d, the driver counted %0d", CNT_IN_STALLS,

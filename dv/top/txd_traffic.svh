@@ -150,7 +150,7 @@ class txd_host_profile;
                             && write_latency >= 200 && beat_cycles == 4);
   }
 
-  // Outputs only: the record writes and the pace at which the host reads them
+  // Set the record writes and the host's pace, and the reads too unless outputs_only is set
   function void apply(txd_lookaside_agent agent, bit outputs_only);
     agent.host.aw_stall_pct = write_stall_pct;
     agent.host.w_stall_pct = write_stall_pct;
