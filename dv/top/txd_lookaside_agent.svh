@@ -66,7 +66,8 @@ class txd_lookaside_agent;
   txd_seg queue[$];
   txd_seg unpredicted[$];
   bit running;
-  bit in_access;
+  // Accesses under way in both loops, because one can wait for the lock while the other ends its own
+  int unsigned in_access;
   bit commit_issued;
   bit opened;
   int unsigned sq_tail;
@@ -110,6 +111,14 @@ class txd_lookaside_agent;
   // Writes that left no entry free for the CQ_HEAD the host had written
   longint unsigned cq_full_seen;
   longint unsigned activity_base;
+
+  // Payload lines of each posted segment, returned when its segment record is taken
+  int unsigned lines_of_cookie[longint unsigned];
+  longint unsigned payload_lines_done;
+
+  // Records whose write failed, as the W channel carried them, by ring entry
+  bit take_failed_records;
+  logic [255:0] failed_records[int unsigned];
 
   function new(virtual txd_sys_if sys, virtual txd_axi_if vif, txd_axil_driver axil, txd_scoreboard sb);
     this.sys = sys;
@@ -168,6 +177,9 @@ class txd_lookaside_agent;
     records_ok = 0;
     payload_lines_expected = 0;
     payload_lines_read = 0;
+    lines_of_cookie.delete();
+    payload_lines_done = 0;
+    failed_records.delete();
     host.write_errors = 0;
     activity_base = host.read_count + host.write_count;
   endfunction
@@ -274,6 +286,7 @@ class txd_lookaside_agent;
         dma_errors++;
       end else begin
         payload_lines_expected += last - first + 1;
+        lines_of_cookie[seg.cookie] = last - first + 1;
       end
     end
     if (seg.len_error) len_errors++;
@@ -305,7 +318,7 @@ class txd_lookaside_agent;
     logic [31:0] value;
     logic [31:0] status;
     int unsigned head_before = sq_head;
-    in_access = 1'b1;
+    in_access++;
     reg_read(LA_SQ_HEAD, value);
     last_poll = tb_cycle;
     if (value[15:0] >= sq_size()) tb_error($sformatf("SQ_HEAD reads %0d in a ring of %0d", value[15:0], sq_size()));
@@ -324,7 +337,7 @@ class txd_lookaside_agent;
         head_moved = tb_cycle;
       end
     end
-    in_access = 1'b0;
+    in_access--;
   endtask
 
   // Post descriptors in batches, one doorbell each
@@ -354,11 +367,11 @@ class txd_lookaside_agent;
         for (int i = 0; i < count; i++) post(queue.pop_front());
       end
       predict();
-      in_access = 1'b1;
+      in_access++;
       if (host.read_outstanding.exists(LA_DMA_ID_DESC) && host.read_outstanding[LA_DMA_ID_DESC] > 0) doorbells_racing++;
       reg_write(LA_SQ_TAIL, 32'(sq_tail));
       doorbells++;
-      in_access = 1'b0;
+      in_access--;
       if (post_gap_pct > 0 && chance(post_gap_pct)) post_gap = $urandom_range(post_gap_max, 1);
     end
   endtask
@@ -398,11 +411,11 @@ class txd_lookaside_agent;
   endfunction
 
   task publish();
-    in_access = 1'b1;
+    in_access++;
     published_total = consumed_total;
     reg_write(LA_CQ_HEAD, 32'(cq_head));
     unpublished = 0;
-    in_access = 1'b0;
+    in_access--;
   endtask
 
   // Consume records as a host would, honouring the phase bit
@@ -435,6 +448,10 @@ class txd_lookaside_agent;
           // Responses return in order, so a later record written around a stale entry means its write failed
           lost_records++;
           tb_note($sformatf("completion entry %0d was not written, skipping it", cq_head));
+          if (failed_records.exists(cq_head)) begin
+            take_record(failed_records[cq_head]);
+            failed_records.delete(cq_head);
+          end
           advance_head();
         end else if (unpublished > 0 && tb_cycle - idle_since >= publish_idle) begin
           publish();
@@ -494,8 +511,16 @@ class txd_lookaside_agent;
         tb_error($sformatf("DMA: completion record at entry %0d has phase %0d, expected %0d", index, record[0],
                            phase_at(index)));
       end
-      if (beat.err) record_write_errors++;
-      else records_ok++;
+      if (beat.err) begin
+        record_write_errors++;
+        if (take_failed_records) failed_records[index] = record;
+      end else begin
+        records_ok++;
+      end
+      if (record[1] && lines_of_cookie.exists(record[127:64])) begin
+        payload_lines_done += lines_of_cookie[record[127:64]];
+        lines_of_cookie.delete(record[127:64]);
+      end
       records_written++;
       if (records_written == published_total + cq_size() - 1) cq_full_seen++;
     end
