@@ -726,7 +726,6 @@ module tb_cluster;
   thread_c batch_first;
   bit      creating;
   bit      hot_first;
-  byte unsigned empty_payload[$];
 
   task automatic next_create();
     thread_c t;
@@ -735,6 +734,7 @@ module tb_cluster;
     int group;
     int len;
     int st;
+    byte unsigned payload[$];
     create_valid <= 1'b0;
     if (!creating || created >= thread_total) return;
     if (scenario == "sameline" || scenario == "hotline") begin
@@ -787,7 +787,8 @@ module tb_cluster;
       end
     end
     if (free_pages.size() < (len + PAGE_BYTES - 1) / PAGE_BYTES) return;
-    t = make_thread(lane, slot, group, st, len, batch_first, case_mode ? jobs[created].payload : empty_payload);
+    if (case_mode) payload = jobs[created].payload;
+    t = make_thread(lane, slot, group, st, len, batch_first, payload);
     if (scenario == "sameline" || scenario == "hotline") begin
       if (batch_first == null) batch_first = t;
       batch_left--;
