@@ -421,13 +421,18 @@ class txd_test_perf;
         state_t start = env.ref_model.desc[0][group].start_state;
         state_t state = start;
         addr_t entry;
+        byte poisoned[$][$];
         if (made >= count) break;
         if (text.size() < 4) continue;
         for (int k = 0; k < 2; k++) state = env.ref_model.next_state(1'b0, group, state, text[k]);
         if (state == start) continue;
         entry = env.ref_model.entry_address(1'b0, group, state, text[2]);
         env.mem.add_error_range(entry[ADDR_W-1:LINE_OFFSET_W], entry[ADDR_W-1:LINE_OFFSET_W]);
-        gen.poison[svc].push_back(text);
+
+        // Append to a copy and write it back, which Verilator also compiles
+        if (gen.poison.exists(svc)) poisoned = gen.poison[svc];
+        poisoned.push_back(text);
+        gen.poison[svc] = poisoned;
         made++;
         tb_note($sformatf("table line 0x%0h of group %0d (state %0d) answers reads with an error",
                           entry[ADDR_W-1:LINE_OFFSET_W], group, state));

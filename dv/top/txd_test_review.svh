@@ -406,13 +406,17 @@ class txd_test_review;
     packet.user.err = 1'b1;
     packet.user.match_count = '0;
     if (env.sb.exp_events.exists(flow)) begin
-      for (int i = env.sb.exp_events[flow].size() - 1; i >= 0; i--) begin
-        if (env.sb.exp_events[flow][i].seq == packet.seq) begin
-          env.sb.exp_events[flow].delete(i);
+      txd_scoreboard::exp_event_t events[$] = env.sb.exp_events[flow];
+      for (int i = events.size() - 1; i >= 0; i--) begin
+        if (events[i].seq == packet.seq) begin
+          events.delete(i);
           env.sb.pending_events--;
           env.sb.events_expected--;
         end
       end
+
+      // Write back a copy, which Verilator also compiles
+      env.sb.exp_events[flow] = events;
     end
     tb_note({"expecting an unscanned release: ", seg.describe()});
   endtask

@@ -356,19 +356,27 @@ class txd_test_ring;
     longint unsigned sent = env.segments_in();
     int unsigned flow = seg.flow_id;
     txd_exp_packet packet;
+    txd_scoreboard::exp_event_t events[$];
+    txd_exp_packet packets[$];
     env.send(seg);
     while (env.segments_in() == sent) env.clocks(1);
     packet = env.sb.exp_packets[flow][$];
+
+    // Edit copies of the flow's queues and write them back, which Verilator also compiles
     if (lose_event) begin
-      for (int i = 0; i < env.sb.exp_events[flow].size(); i++) begin
-        if (env.sb.exp_events[flow][i].seq == packet.seq) begin
-          env.sb.exp_events[flow].delete(i);
+      events = env.sb.exp_events[flow];
+      for (int i = 0; i < events.size(); i++) begin
+        if (events[i].seq == packet.seq) begin
+          events.delete(i);
           env.sb.pending_events--;
           break;
         end
       end
+      env.sb.exp_events[flow] = events;
     end else begin
-      void'(env.sb.exp_packets[flow].pop_back());
+      packets = env.sb.exp_packets[flow];
+      void'(packets.pop_back());
+      env.sb.exp_packets[flow] = packets;
       env.sb.pending_packets--;
     end
   endtask
