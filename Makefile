@@ -14,14 +14,19 @@ TEST_TIMEOUT ?= 900
 MUTANT_TIMEOUT ?= 300
 MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2
+COVERAGE_J ?= $(J)
+COVERAGE_BUILDS ?= 3
+COVERAGE_BUILD_JOBS ?= 2
+COVERAGE_CFLAGS ?= -O0
 BUILD := build
 
-.PHONY: ci lint test elab model formal mutants mutants-ci tools clean cases selftest synth
+.PHONY: ci lint test elab model formal mutants mutants-ci coverage coverage-ci tools clean cases selftest synth
 
-# Lint and elaboration run beside the tests, and the mutants after them
+# Lint and elaboration run beside the tests, and the mutants and coverage after them
 ci:
 	@rc=0; $(MAKE) --no-print-directory -k -j 5 lint elab test || rc=1; \
-	$(MAKE) --no-print-directory mutants-ci || rc=1; exit $$rc
+	$(MAKE) --no-print-directory mutants-ci || rc=1; \
+	$(MAKE) --no-print-directory coverage-ci || rc=1; exit $$rc
 
 # Lint each shipped build
 lint: $(addprefix lint-,$(TOPS))
@@ -46,6 +51,14 @@ test: selftest
 	$(MAKE) --no-print-directory -j $(J) cases
 	$(PYTHON) dv/run_tests.py -j $(J) --timeout $(TEST_TIMEOUT) \
 	  --sim '$(SIM_TEST_CMD)' $(if $(ONLY),--only $(ONLY))
+
+# Measure line, branch and cover-point coverage of the RTL in Verilator. In CI a
+# missed figure passes only while coverage is listed in dv/known_failing.list.
+coverage coverage-ci:
+	$(MAKE) --no-print-directory -j $(J) cases
+	$(PYTHON) dv/coverage/run.py -j $(COVERAGE_J) --builds $(COVERAGE_BUILDS) \
+	  --build-jobs $(COVERAGE_BUILD_JOBS) --cflags=$(COVERAGE_CFLAGS) --timeout $(TEST_TIMEOUT) \
+	  $(if $(filter coverage-ci,$@),--ci)
 
 # Check each shipped build for latches, loops and bad drivers
 elab: $(addprefix elab-,$(TOPS))
@@ -123,4 +136,4 @@ tools:
 	$(TOOL_VERSIONS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/simcache $(BUILD)/model $(BUILD)/cases $(BUILD)/mutants
+	rm -rf $(BUILD)/test $(BUILD)/simcache $(BUILD)/model $(BUILD)/cases $(BUILD)/mutants $(BUILD)/coverage

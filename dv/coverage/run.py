@@ -1,0 +1,469 @@
+#!/usr/bin/env python3
+"""Coverage runner"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.dirname(HERE))
+import run_tests  # noqa: E402
+
+BUILD = os.path.join("build", "coverage")
+TARGET = 90.0
+TB_FOLDERS = ("dv/",)
+
+# Cover modules and the RTL module each one binds to
+COVER_FILES = ["dv/coverage/txd_cover_pkg.sv"]
+BINDS = {
+    "txd_mshr": ["dv/coverage/txd_cover_mshr.sv", "dv/coverage/bind_txd_mshr.sv"],
+    "txd_l1_bank": ["dv/coverage/txd_cover_l1_bank.sv", "dv/coverage/bind_txd_l1_bank.sv"],
+    "txd_cluster": ["dv/coverage/txd_cover_cluster.sv", "dv/coverage/bind_txd_cluster.sv"],
+    "txd_core": ["dv/coverage/txd_cover_core.sv", "dv/coverage/bind_txd_core.sv"],
+}
+
+
+def log(message):
+    print(message, flush=True)
+
+
+# Test selection and builds
+
+def read_selection(path):
+    return [words[0] for _, words in run_tests.read_lines(path)]
+
+
+def expand_files(path, seen=None):
+    """Source files of a file list, following -f"""
+    seen = seen if seen is not None else set()
+    files = []
+    for _, words in run_tests.read_lines(path):
+        if words[0] == "-f" and len(words) > 1:
+            files += expand_files(words[1], seen)
+        elif not words[0].startswith(("+", "-")) and words[0] not in seen:
+            seen.add(words[0])
+            files.append(words[0])
+    return files
+
+
+def module_names(files):
+    names = set()
+    for path in files:
+        with open(path, errors="replace") as f:
+            names.update(re.findall(r"^\s*module\s+(\w+)", f.read(), re.M))
+    return names
+
+
+def build_key(test):
+    return (test["top"], test["files"], tuple(arg for arg in test["args"] if arg.startswith("+define+")))
+
+
+def build_name(key):
+    top, files, defines = key
+    name = top
+    if files != os.path.join(os.path.dirname(files), "files.f") or "top/files_" in files:
+        name += "-" + os.path.splitext(os.path.basename(files))[0]
+    for define in defines:
+        name += "-" + define[len("+define+"):].replace("=", "_").lower()
+    return name
+
+
+def newest_source(files, extra):
+    newest = 0.0
+    for path in expand_files(files) + extra + [files]:
+        if os.path.exists(path):
+            newest = max(newest, os.path.getmtime(path))
+    return newest
+
+
+def build(key, jobs, cflags):
+    """Build a testbench, or reuse its image when the sources and command are unchanged"""
+    top, files, defines = key
+    folder = os.path.join(BUILD, "obj", build_name(key))
+    log_path = os.path.join(BUILD, "obj", build_name(key) + ".log")
+    binds = module_names(expand_files(files))
+    extra = list(COVER_FILES)
+    for module, sources in BINDS.items():
+        if module in binds:
+            extra += sources
+    config = os.path.join("dv", "coverage", "coverage.vlt")
+    words = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+             "--timescale", "1ns/1ps", "--threads", "1", "-j", str(jobs), "--output-groups", str(4 * jobs),
+             "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", top, "-Mdir", folder,
+             "-CFLAGS", cflags, config, "-f", files] + list(defines) + extra
+    binary = os.path.join(folder, "V" + top)
+    stamp = os.path.join(folder, "command.txt")
+    if os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp) as f:
+            same = f.read() == shlex.join(words)
+        if same and os.path.getmtime(binary) > newest_source(files, extra + [config]):
+            return binary, log_path, 0.0, 0.0
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    start = time.monotonic()
+    with open(log_path, "w") as out:
+        out.write("# " + shlex.join(words) + "\n")
+        out.flush()
+        process = subprocess.Popen(words, stdin=subprocess.DEVNULL, stdout=out, stderr=subprocess.STDOUT)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    seconds = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    if process.returncode != 0 or not os.path.exists(binary):
+        return None, log_path, seconds, cpu
+    with open(stamp, "w") as f:
+        f.write(shlex.join(words))
+    return binary, log_path, seconds, cpu
+
+
+def run(test, binary, timeout):
+    folder = os.path.join(BUILD, "runs", test["name"])
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    log_path = os.path.join(folder, "sim.log")
+    data = os.path.join(folder, "coverage.dat")
+    args = [arg for arg in test["args"] if not arg.startswith("+define+")]
+    words = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}"] + args
+    start = time.monotonic()
+    with open(log_path, "w") as out:
+        out.write("# " + shlex.join(words) + "\n")
+        out.flush()
+        try:
+            result = subprocess.run(words, stdin=subprocess.DEVNULL, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+            returncode = result.returncode
+        except subprocess.TimeoutExpired:
+            return f"timed out after {timeout:.0f} s", log_path, None, time.monotonic() - start
+    reason = run_tests.verdict(returncode, log_path)
+    if reason is None and not os.path.exists(data):
+        reason = "no coverage data written"
+    return reason, log_path, data, time.monotonic() - start
+
+
+# Coverage data
+
+def parse_points(path):
+    """Points of a coverage file as (fields, count)"""
+    points = []
+    with open(path, errors="replace") as f:
+        for number, line in enumerate(f, 1):
+            if not line.startswith("C "):
+                continue
+            match = re.match(r"C '(.*)' (\d+)\s*$", line)
+            if not match:
+                raise ValueError(f"{path}:{number}: unreadable coverage line")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if not item:
+                    continue
+                key = "page" if item.startswith("page") else item[0]
+                fields[key] = item[len(key):]
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_exclusions(path):
+    """Exclusions as dicts of file, kind, text and reason"""
+    rules = []
+    with open(path) as f:
+        for number, line in enumerate(f, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            columns = line.rstrip("\n").split("\t")
+            if len(columns) != 4 or not columns[3].strip():
+                raise ValueError(f"{path}:{number}: expected FILE, KIND, TEXT and REASON separated by tabs")
+            rules.append(dict(file=columns[0], kind=columns[1], text=columns[2].strip(),
+                              reason=columns[3].strip(), where=f"{path}:{number}", lines=set()))
+    return rules
+
+
+def synthesis_off_lines(path):
+    """Lines inside `ifndef SYNTHESIS blocks, which hold assertion support only"""
+    lines = set()
+    depth = 0
+    inside = 0
+    with open(path, errors="replace") as f:
+        for number, text in enumerate(f, 1):
+            word = text.strip()
+            if word.startswith("`ifndef SYNTHESIS"):
+                if not inside:
+                    inside = depth + 1
+                depth += 1
+            elif word.startswith(("`ifdef", "`ifndef")):
+                depth += 1
+            elif word.startswith("`endif"):
+                if inside == depth:
+                    inside = 0
+                depth -= 1
+            if inside:
+                lines.add(number)
+    return lines
+
+
+def resolve_exclusions(rules, files):
+    """Find the source lines of every rule; a rule that matches nothing is an error"""
+    errors = []
+    for rule in rules:
+        targets = [rule["file"]] if rule["file"] != "*" else files
+        for path in targets:
+            if not os.path.exists(path):
+                continue
+            if rule["kind"] == "synthesis-off":
+                found = synthesis_off_lines(path)
+            else:
+                with open(path, errors="replace") as f:
+                    found = {n for n, text in enumerate(f, 1) if text.strip() == rule["text"]}
+            rule["lines"].update((path, n) for n in found)
+        if not rule["lines"]:
+            errors.append(f"{rule['where']}: exclusion matches no line of {rule['file']}")
+    return errors
+
+
+def excluded_by(rules, fields):
+    line = int(fields["l"])
+    kind = fields["t"]
+    for rule in rules:
+        if rule["kind"] not in ("synthesis-off", "line", "branch", "all"):
+            continue
+        if rule["kind"] in ("line", "branch") and rule["kind"] != kind:
+            continue
+        if (fields["f"], line) in rule["lines"]:
+            return rule
+    return None
+
+
+def summarize(points, rules):
+    """Hits and totals per RTL file, and the cover points"""
+    merged = {}
+    covers = {}
+    for fields, count in points:
+        kind = fields.get("t")
+        path = fields.get("f", "")
+        if kind == "user":
+            if path.startswith("dv/coverage/"):
+                name = fields.get("o", "?")
+                covers[name] = covers.get(name, 0) + count
+            continue
+        if kind not in ("line", "branch") or not path.startswith("rtl/"):
+            continue
+        key = (path, kind, fields["l"], fields.get("n", ""), fields.get("o", ""))
+        merged[key] = (merged.get(key, (fields, 0))[0], merged.get(key, (fields, 0))[1] + count)
+
+    per_file = {}
+    excluded = {}
+    for (path, kind, _, _, _), (fields, count) in merged.items():
+        rule = excluded_by(rules, fields)
+        if rule is not None:
+            excluded[rule["where"]] = excluded.get(rule["where"], 0) + 1
+            continue
+        entry = per_file.setdefault(path, {"line": [0, 0], "branch": [0, 0], "missed": []})
+        entry[kind][1] += 1
+        if count > 0:
+            entry[kind][0] += 1
+        else:
+            entry["missed"].append((int(fields["l"]), kind, fields.get("o", "")))
+    return per_file, covers, excluded
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(per_file, covers, expected_covers, rules, excluded, out):
+    def both(line):
+        out.write(line + "\n")
+        print(line)
+
+    both(f"{'File':<44} {'Lines':>15} {'Branches':>15}")
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    for path in sorted(per_file):
+        entry = per_file[path]
+        for kind in totals:
+            totals[kind][0] += entry[kind][0]
+            totals[kind][1] += entry[kind][1]
+        both(f"{path:<44} {percent(*entry['line']):6.1f}% {entry['line'][0]:>4}/{entry['line'][1]:<4}"
+             f"{percent(*entry['branch']):6.1f}% {entry['branch'][0]:>4}/{entry['branch'][1]:<4}")
+    line_pct = percent(*totals["line"])
+    branch_pct = percent(*totals["branch"])
+    both(f"{'Total over rtl/':<44} {line_pct:6.1f}% {totals['line'][0]:>4}/{totals['line'][1]:<4}"
+         f"{branch_pct:6.1f}% {totals['branch'][0]:>4}/{totals['branch'][1]:<4}")
+
+    both("")
+    both("Exclusions:")
+    for rule in rules:
+        both(f"  {rule['where']}: {excluded.get(rule['where'], 0)} points, {rule['file']} "
+             f"({rule['kind']}): {rule['reason']}")
+
+    both("")
+    both("Cover points:")
+    missing = []
+    for name in expected_covers:
+        count = covers.get(name, 0)
+        both(f"  {'reached' if count else 'NOT REACHED':<12} {name} ({count})")
+        if not count:
+            missing.append(name)
+    for name in sorted(set(covers) - set(expected_covers)):
+        both(f"  {'reached' if covers[name] else 'NOT REACHED':<12} {name} ({covers[name]}), not in the plan list")
+
+    out.write("\nPoints not reached, by file:\n")
+    for path in sorted(per_file):
+        for line, kind, comment in sorted(per_file[path]["missed"]):
+            out.write(f"  {path}:{line} {kind} {comment}\n")
+    return line_pct, branch_pct, missing
+
+
+def cover_names(paths):
+    names = []
+    for path in paths:
+        with open(path) as f:
+            names += re.findall(r"^\s*(cp_\w+)\s*:", f.read(), re.M)
+    return names
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-j", type=int, default=4, help="builds and runs at once")
+    parser.add_argument("--builds", type=int, default=2, help="builds at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
+    parser.add_argument("--cflags", default="-O0", help="C++ flags of the builds")
+    parser.add_argument("--timeout", type=float, default=600, help="wall seconds per run")
+    parser.add_argument("--tests", default="dv/coverage/tests.list", help="the tests to run")
+    parser.add_argument("--exclude", default="dv/coverage/exclude.tsv", help="the exclusions")
+    parser.add_argument("--ci", action="store_true",
+                        help="pass when the figure misses but coverage is listed in known_failing.list")
+    parser.add_argument("--report-only", action="store_true", help="merge and report the existing runs")
+    options = parser.parse_args()
+    os.chdir(ROOT)
+    start = time.monotonic()
+
+    # Select tests and builds
+    every = run_tests.find_tests()
+    names = read_selection(options.tests)
+    missing = [name for name in names if name not in every]
+    if missing:
+        sys.exit("coverage: no such test: " + " ".join(missing))
+    tests = [every[name] for name in names]
+    builds = {}
+    for test in tests:
+        builds.setdefault(build_key(test), []).append(test)
+    known = run_tests.read_known()
+    failed = []
+
+    if not options.report_only:
+        log(f"coverage: {len(builds)} builds, {len(tests)} runs, {options.j} at a time")
+        lock = threading.Lock()
+        pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.builds))
+        runs = []
+
+        # Build the largest testbenches first, and start each build's runs when it is ready
+        def build_then_run(key, members):
+            binary, log_path, seconds, cpu = build(key, options.build_jobs, options.cflags)
+            if binary is None:
+                with lock:
+                    log(f"FAIL  build {build_name(key)} ({seconds:.0f} s); {log_path}")
+                    failed.extend(test["name"] for test in members)
+                return
+            if seconds:
+                log(f"built {build_name(key)} ({seconds:.0f} s, {cpu:.0f} s of CPU)")
+            else:
+                log(f"reused {build_name(key)}")
+            for test in members:
+                runs.append(run_pool.submit(run_one, test, binary))
+
+        def run_one(test, binary):
+            reason, log_path, data, seconds = run(test, binary, options.timeout)
+            with lock:
+                if reason is None:
+                    log(f"PASS  {test['name']} ({seconds:.1f} s)")
+                else:
+                    failed.append(test["name"])
+                    log(f"FAIL  {test['name']}: {reason}; {log_path}")
+
+        run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.j))
+        order = sorted(builds, key=lambda key: -len(expand_files(key[1])))
+        build_jobs = [pool.submit(build_then_run, key, builds[key]) for key in order]
+        for job in build_jobs:
+            job.result()
+        while True:
+            pending = [job for job in runs if not job.done()]
+            if not pending:
+                break
+            concurrent.futures.wait(pending)
+        for job in runs:
+            job.result()
+        pool.shutdown()
+        run_pool.shutdown()
+        log(f"coverage: runs done after {time.monotonic() - start:.0f} s")
+
+    # Merge the data of every run
+    data = [os.path.join(BUILD, "runs", test["name"], "coverage.dat") for test in tests]
+    data = [path for path in data if os.path.exists(path)]
+    merged = os.path.join(BUILD, "merged.dat")
+    if not data:
+        log("coverage: FAILED, no coverage data")
+        return 1
+    result = subprocess.run(["verilator_coverage", "--write", merged] + data,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0 or not os.path.exists(merged):
+        log("coverage: FAILED, verilator_coverage could not merge the data\n" + result.stdout[-2000:])
+        return 1
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(BUILD, "annotated"), merged],
+                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+
+    # Report by RTL file
+    try:
+        points = parse_points(merged)
+        rules = read_exclusions(options.exclude)
+    except (OSError, ValueError) as error:
+        log(f"coverage: FAILED, {error}")
+        return 1
+    rtl_files = sorted({fields["f"] for fields, _ in points if fields.get("f", "").startswith("rtl/")})
+    errors = resolve_exclusions(rules, rtl_files)
+    for error in errors:
+        log(f"coverage: {error}")
+    per_file, covers, excluded = summarize(points, rules)
+    if not per_file:
+        log("coverage: FAILED, no RTL point in the data")
+        return 1
+    expected = cover_names(sorted(os.path.join("dv", "coverage", name) for name in os.listdir(HERE)
+                                  if name.startswith("txd_cover_") and name.endswith(".sv")))
+    with open(os.path.join(BUILD, "report.txt"), "w") as out:
+        line_pct, branch_pct, unreached = report(per_file, covers, expected, rules, excluded, out)
+    log(f"coverage: report in {BUILD}/report.txt, annotated sources in {BUILD}/annotated")
+
+    # Verdict
+    problems = []
+    if failed:
+        problems.append(f"{len(failed)} runs failed: {' '.join(failed)}")
+    if errors:
+        problems.append(f"{len(errors)} exclusions match nothing")
+    if unreached:
+        problems.append(f"cover points not reached: {' '.join(unreached)}")
+    if line_pct < TARGET or branch_pct < TARGET:
+        problems.append(f"line {line_pct:.1f}% and branch {branch_pct:.1f}% against a target of {TARGET:.0f}%")
+    log(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
+        f"{len(expected) - len(unreached)} of {len(expected)} cover points, {time.monotonic() - start:.0f} s")
+    if not problems:
+        log("coverage: PASSED")
+        return 0
+    for problem in problems:
+        log(f"coverage: {problem}")
+
+    # Only a missed figure or cover point may stand as a known failure
+    if options.ci and "coverage" in known and not failed and not errors:
+        log(f"KNOWN coverage: {known['coverage']}")
+        return 0
+    log("coverage: FAILED")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
