@@ -90,10 +90,12 @@ def build(key, jobs, cflags):
     folder = os.path.join(BUILD, "obj", build_name(key))
     log_path = os.path.join(BUILD, "obj", build_name(key) + ".log")
     binds = module_names(expand_files(files))
-    extra = list(COVER_FILES)
+    extra = []
     for module, sources in BINDS.items():
         if module in binds:
             extra += sources
+    if extra:
+        extra = COVER_FILES + extra
     config = os.path.join("dv", "coverage", "coverage.vlt")
     words = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
              "--timescale", "1ns/1ps", "--threads", "1", "-j", str(jobs), "--output-groups", str(4 * jobs),
@@ -162,10 +164,9 @@ def parse_points(path):
                 raise ValueError(f"{path}:{number}: unreadable coverage line")
             fields = {}
             for item in match.group(1).split("\x01"):
-                if not item:
-                    continue
-                key = "page" if item.startswith("page") else item[0]
-                fields[key] = item[len(key):]
+                key, _, value = item.partition("\x02")
+                if key:
+                    fields[key] = value
             points.append((fields, int(match.group(2))))
     return points
 
@@ -180,6 +181,8 @@ def read_exclusions(path):
             columns = line.rstrip("\n").split("\t")
             if len(columns) != 4 or not columns[3].strip():
                 raise ValueError(f"{path}:{number}: expected FILE, KIND, TEXT and REASON separated by tabs")
+            if columns[1] not in ("synthesis-off", "function", "line", "branch", "all"):
+                raise ValueError(f"{path}:{number}: unknown kind {columns[1]}")
             rules.append(dict(file=columns[0], kind=columns[1], text=columns[2].strip(),
                               reason=columns[3].strip(), where=f"{path}:{number}", lines=set()))
     return rules
@@ -208,6 +211,21 @@ def synthesis_off_lines(path):
     return lines
 
 
+def function_lines(path, header):
+    """Lines of the function that begins with a header line, through its endfunction"""
+    lines = set()
+    inside = False
+    with open(path, errors="replace") as f:
+        for number, text in enumerate(f, 1):
+            if text.strip() == header:
+                inside = True
+            if inside:
+                lines.add(number)
+                if text.strip().startswith("endfunction"):
+                    inside = False
+    return lines
+
+
 def resolve_exclusions(rules, files):
     """Find the source lines of every rule; a rule that matches nothing is an error"""
     errors = []
@@ -218,6 +236,8 @@ def resolve_exclusions(rules, files):
                 continue
             if rule["kind"] == "synthesis-off":
                 found = synthesis_off_lines(path)
+            elif rule["kind"] == "function":
+                found = function_lines(path, rule["text"])
             else:
                 with open(path, errors="replace") as f:
                     found = {n for n, text in enumerate(f, 1) if text.strip() == rule["text"]}
@@ -227,21 +247,29 @@ def resolve_exclusions(rules, files):
     return errors
 
 
-def excluded_by(rules, fields):
-    line = int(fields["l"])
-    kind = fields["t"]
+def excluded_by(rules, path, line, kind):
     for rule in rules:
-        if rule["kind"] not in ("synthesis-off", "line", "branch", "all"):
+        if rule["kind"] not in ("synthesis-off", "function", "line", "branch", "all"):
             continue
         if rule["kind"] in ("line", "branch") and rule["kind"] != kind:
             continue
-        if (fields["f"], line) in rule["lines"]:
+        if (path, line) in rule["lines"]:
             return rule
     return None
 
 
+def span_lines(fields):
+    """Source lines of a point, from its span such as 4-5,8"""
+    lines = set()
+    for part in (fields.get("S") or fields["l"]).split(","):
+        first, _, last = part.partition("-")
+        if first.isdigit():
+            lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
 def summarize(points, rules):
-    """Hits and totals per RTL file, and the cover points"""
+    """Lines and branches reached per RTL file, and the cover points"""
     merged = {}
     covers = {}
     for fields, count in points:
@@ -255,21 +283,41 @@ def summarize(points, rules):
         if kind not in ("line", "branch") or not path.startswith("rtl/"):
             continue
         key = (path, kind, fields["l"], fields.get("n", ""), fields.get("o", ""))
-        merged[key] = (merged.get(key, (fields, 0))[0], merged.get(key, (fields, 0))[1] + count)
+        if key in merged:
+            merged[key][1] += count
+        else:
+            merged[key] = [fields, count]
 
+    # A source line is reached when any block that holds it is
     per_file = {}
     excluded = {}
+    lines = {}
     for (path, kind, _, _, _), (fields, count) in merged.items():
-        rule = excluded_by(rules, fields)
-        if rule is not None:
-            excluded[rule["where"]] = excluded.get(rule["where"], 0) + 1
-            continue
         entry = per_file.setdefault(path, {"line": [0, 0], "branch": [0, 0], "missed": []})
-        entry[kind][1] += 1
-        if count > 0:
-            entry[kind][0] += 1
+        if kind == "branch":
+            rule = excluded_by(rules, path, int(fields["l"]), "branch")
+            if rule is not None:
+                excluded[rule["where"]] = excluded.get(rule["where"], 0) + 1
+                continue
+            entry["branch"][1] += 1
+            if count > 0:
+                entry["branch"][0] += 1
+            else:
+                entry["missed"].append((int(fields["l"]), "branch", fields.get("o", "")))
+            continue
+        for line in span_lines(fields):
+            rule = excluded_by(rules, path, line, "line")
+            if rule is not None:
+                excluded[rule["where"]] = excluded.get(rule["where"], 0) + 1
+                continue
+            lines[(path, line)] = lines.get((path, line), False) or count > 0
+    for (path, line), hit in lines.items():
+        entry = per_file[path]
+        entry["line"][1] += 1
+        if hit:
+            entry["line"][0] += 1
         else:
-            entry["missed"].append((int(fields["l"]), kind, fields.get("o", "")))
+            entry["missed"].append((line, "line", ""))
     return per_file, covers, excluded
 
 
