@@ -84,11 +84,9 @@ def newest_source(files, extra):
     return newest
 
 
-def build(key, jobs, cflags):
-    """Build a testbench, or reuse its image when the sources and command are unchanged"""
+def build_command(key, jobs, cflags):
     top, files, defines = key
     folder = os.path.join(BUILD, "obj", build_name(key))
-    log_path = os.path.join(BUILD, "obj", build_name(key) + ".log")
     binds = module_names(expand_files(files))
     extra = []
     for module, sources in BINDS.items():
@@ -101,12 +99,20 @@ def build(key, jobs, cflags):
              "--timescale", "1ns/1ps", "--threads", "1", "-j", str(jobs), "--output-groups", str(4 * jobs),
              "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", top, "-Mdir", folder,
              "-CFLAGS", cflags, config, "-f", files] + list(defines) + extra
+    return words, folder, extra + [config]
+
+
+def build(key, jobs, cflags):
+    """Build a testbench, or reuse its image when the sources and command are unchanged"""
+    top, files, _ = key
+    words, folder, extra = build_command(key, jobs, cflags)
+    log_path = folder + ".log"
     binary = os.path.join(folder, "V" + top)
     stamp = os.path.join(folder, "command.txt")
     if os.path.exists(binary) and os.path.exists(stamp):
         with open(stamp) as f:
             same = f.read() == shlex.join(words)
-        if same and os.path.getmtime(binary) > newest_source(files, extra + [config]):
+        if same and os.path.getmtime(binary) > newest_source(files, extra):
             return binary, log_path, 0.0, 0.0
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
