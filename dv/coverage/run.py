@@ -459,6 +459,7 @@ def main():
 
     # Merge the data of every run
     data = [os.path.join(BUILD, "runs", test["name"], "coverage.dat") for test in tests]
+    not_run = [test["name"] for test, path in zip(tests, data) if not os.path.exists(path)]
     data = [path for path in data if os.path.exists(path)]
     merged = os.path.join(BUILD, "merged.dat")
     if not data:
@@ -497,6 +498,9 @@ def main():
     problems = []
     if failed:
         problems.append(f"{len(failed)} runs failed: {' '.join(failed)}")
+    missing_data = sorted(set(not_run) - set(failed))
+    if missing_data:
+        problems.append(f"{len(missing_data)} runs left no data: {' '.join(missing_data)}")
     if errors:
         problems.append(f"{len(errors)} exclusions match nothing")
     if unreached:
@@ -512,7 +516,7 @@ def main():
         log(f"coverage: {problem}")
 
     # Only a missed figure or cover point may stand as a known failure
-    if options.ci and "coverage" in known and not failed and not errors:
+    if options.ci and "coverage" in known and not failed and not missing_data and not errors:
         log(f"KNOWN coverage: {known['coverage']}")
         return 0
     log("coverage: FAILED")
