@@ -132,14 +132,42 @@ def build(key, jobs, cflags):
     return binary, log_path, seconds, cpu
 
 
-def run(test, binary, timeout):
+def read_waivers(path):
+    waivers = {}
+    if os.path.exists(path):
+        with open(path) as f:
+            for number, line in enumerate(f, 1):
+                if not line.strip() or line.startswith("#"):
+                    continue
+                columns = line.rstrip("\n").split("\t")
+                if len(columns) != 2 or not columns[1].strip():
+                    raise ValueError(f"{path}:{number}: expected ASSERTION and REASON separated by a tab")
+                waivers[columns[0]] = columns[1]
+    return waivers
+
+
+def coverage_verdict(returncode, log_path, waivers, waived):
+    """The test runner's verdict, after failures of waived assertions are set aside"""
+    with open(log_path, errors="replace") as f:
+        lines = [line.strip() for line in f][1:]
+    for line in lines:
+        match = re.search(r"Assertion failed in \S*\.(\w+):", line)
+        if match and match.group(1) in waivers:
+            waived[match.group(1)] = waived.get(match.group(1), 0) + 1
+        elif "%Error" in line:
+            return line
+    return run_tests.verdict(returncode, log_path)
+
+
+def run(test, binary, timeout, waivers, waived):
     folder = os.path.join(BUILD, "runs", test["name"])
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     log_path = os.path.join(folder, "sim.log")
     data = os.path.join(folder, "coverage.dat")
     args = [arg for arg in test["args"] if not arg.startswith("+define+")]
-    words = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}"] + args
+    words = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{data}",
+             "+verilator+error+limit+1000000000"] + args
     start = time.monotonic()
     with open(log_path, "w") as out:
         out.write("# " + shlex.join(words) + "\n")
@@ -150,7 +178,7 @@ def run(test, binary, timeout):
             returncode = result.returncode
         except subprocess.TimeoutExpired:
             return f"timed out after {timeout:.0f} s", log_path, None, time.monotonic() - start
-    reason = run_tests.verdict(returncode, log_path)
+    reason = coverage_verdict(returncode, log_path, waivers, waived)
     if reason is None and not os.path.exists(data):
         reason = "no coverage data written"
     return reason, log_path, data, time.monotonic() - start
@@ -410,6 +438,8 @@ def main():
         builds.setdefault(build_key(test), []).append(test)
     known = run_tests.read_known()
     failed = []
+    waivers = read_waivers(os.path.join(HERE, "assert_waivers.tsv"))
+    waived = {}
 
     if not options.report_only:
         log(f"coverage: {len(builds)} builds, {len(tests)} runs, {options.j} at a time")
@@ -433,7 +463,7 @@ def main():
                 runs.append(run_pool.submit(run_one, test, binary))
 
         def run_one(test, binary):
-            reason, log_path, data, seconds = run(test, binary, options.timeout)
+            reason, log_path, data, seconds = run(test, binary, options.timeout, waivers, waived)
             with lock:
                 if reason is None:
                     log(f"PASS  {test['name']} ({seconds:.1f} s)")
@@ -492,6 +522,8 @@ def main():
                                   if name.startswith("txd_cover_") and name.endswith(".sv")))
     with open(os.path.join(BUILD, "report.txt"), "w") as out:
         line_pct, branch_pct, unreached = report(per_file, covers, expected, rules, excluded, out)
+    for name, reason in waivers.items():
+        log(f"coverage: waived assertion {name}: {waived.get(name, 0)} failures in this run; {reason}")
     log(f"coverage: report in {BUILD}/report.txt, annotated sources in {BUILD}/annotated")
 
     # Verdict

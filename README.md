@@ -54,7 +54,7 @@ These are built and run in the tests listed under Results:
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab` and `make mutants-ci`. `.ci/run` installs what is missing and calls it.
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab`, `make mutants-ci` and `make coverage-ci`. `.ci/run` installs what is missing and calls it.
 
 | Target | What it does |
 |---|---|
@@ -62,6 +62,7 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab` 
 | `make test` | Every unit and top-level test of both variants (`ONLY="name ..."` picks some, `J=n` sets the parallel runs) |
 | `make elab` | The synthesis tool's check of both builds for latches, loops and bad drivers |
 | `make mutants-ci` | The planted faults of the units listed as in CI in `dv/mutants/mutants.tsv`, each against its test |
+| `make coverage` | Line, branch and cover-point coverage of the RTL in Verilator over the tests of `dv/coverage/tests.list`; `make coverage-ci` is its CI form, which lets a listed known failure pass |
 | `make synth` | Synthesis of every shipped build at full size for ASAP7 at the slow corner, outside CI; its summary goes to `syn/results_<top>.txt` |
 | `make model` | The Murphi models (needs the `rumur` package), outside CI |
 | `make formal` | The SymbiYosys proofs, outside CI |
@@ -99,7 +100,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The target tests do not run on the lookaside variant yet, and the four-cluster lookaside build is linted and elaborated but not simulated.
 - The statistics counters by stall cause (output held, no ready warp, L2 MSHRs full, DRAM read tags exhausted) and the hot-row hit counter are not built.
 - Mutants M16 (context manager), M23 (ingress) and M24 (payload buffer) survive their tests and have no equivalence proof yet, so the rows of those units are not in CI. The row of the AXI master (M30) is proved equivalent, but its proof takes about 15 minutes, so it is not in CI either.
-- Line and branch coverage are not measured, and the formal proofs are not part of CI.
+- The formal proofs are not part of CI.
 - In `make formal`, the scheduler's cover of a slot that waits exactly seven cycles is not reached within its depth since a slot may issue again right after its write-back. The bound itself is proved.
 - `make synth` misses the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, after two runs (the first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster). The worst paths run from the lane queue's fetch candidate into the operand collector, and from the transition pipeline's result and wake registers across its border (18 to 20 ps short). Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
 - The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 629,000 flops, and the whole block 2.79 million.
