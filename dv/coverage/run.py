@@ -539,8 +539,25 @@ def main():
         log(f"coverage: waived assertion {name}: {waived.get(name, 0)} failures in this run; {reason}")
     log(f"coverage: report in {BUILD}/report.txt, annotated sources in {BUILD}/annotated")
 
+    # Every RTL module file must have data from a passing run
+    modules = sorted(os.path.join(folder, name) for folder, _, names in os.walk("rtl") for name in names
+                     if name.endswith(".sv") and module_names([os.path.join(folder, name)]))
+    seen = set()
+    for test in tests:
+        path = os.path.join(BUILD, "runs", test["name"], "coverage.dat")
+        if os.path.exists(path):
+            seen.update(fields.get("f") for fields, _ in parse_points(path))
+    absent = [path for path in modules if path not in per_file and path in seen]
+    for path in absent:
+        log(f"coverage: only failed runs reached {path}")
+    for path in modules:
+        if path not in per_file and path not in seen:
+            log(f"coverage: no run has points in {path}")
+
     # Verdict
     problems = []
+    if absent:
+        problems.append(f"{len(absent)} RTL files have no data and are not in the figure")
     if failed:
         problems.append(f"{len(failed)} runs failed: {' '.join(failed)}")
     missing_data = sorted(set(not_run) - set(failed))
