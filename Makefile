@@ -14,14 +14,22 @@ TEST_TIMEOUT ?= 900
 MUTANT_TIMEOUT ?= 300
 MODEL_TIMEOUT ?= 300
 MODEL_THREADS ?= 2
+COVERAGE_J ?= $(J)
+COVERAGE_BUILDS ?= 3
+COVERAGE_BUILD_JOBS ?= 2
+COVERAGE_CFLAGS ?= -O0
 BUILD := build
 
-.PHONY: ci lint test elab model formal formal-ci mutants mutants-ci tools clean cases selftest synth
+.PHONY: ci lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci tools clean cases selftest synth
 
-# Lint, elaboration and the CI proofs run beside the tests, and the mutants after them
+# Lint, elaboration and the CI proofs run beside the tests. The mutants and the
+# coverage runs follow, side by side at half the parallel count each, to keep
+# their builds within the machine's memory.
+CI_J2 ?= $(shell echo $$(( ($(J) + 1) / 2 )))
 ci:
 	@rc=0; $(MAKE) --no-print-directory -k -j 5 lint elab test formal-ci || rc=1; \
-	$(MAKE) --no-print-directory mutants-ci || rc=1; exit $$rc
+	$(MAKE) --no-print-directory -k -j 2 mutants-ci coverage-ci J=$(CI_J2) COVERAGE_BUILDS=2 || rc=1; \
+	exit $$rc
 
 # Lint each shipped build
 lint: $(addprefix lint-,$(TOPS))
@@ -46,6 +54,14 @@ test: selftest
 	$(MAKE) --no-print-directory -j $(J) cases
 	$(PYTHON) dv/run_tests.py -j $(J) --timeout $(TEST_TIMEOUT) \
 	  --sim '$(SIM_TEST_CMD)' $(if $(ONLY),--only $(ONLY))
+
+# Measure line, branch and cover-point coverage of the RTL in Verilator. In CI a
+# missed figure passes only while coverage is listed in dv/known_failing.list.
+coverage coverage-ci:
+	$(MAKE) --no-print-directory -j $(J) cases
+	$(PYTHON) dv/coverage/run.py -j $(COVERAGE_J) --builds $(COVERAGE_BUILDS) \
+	  --build-jobs $(COVERAGE_BUILD_JOBS) --cflags=$(COVERAGE_CFLAGS) --timeout $(TEST_TIMEOUT) \
+	  $(if $(filter coverage-ci,$@),--ci)
 
 # Check each shipped build for latches, loops and bad drivers
 elab: $(addprefix elab-,$(TOPS))
@@ -159,4 +175,4 @@ tools:
 	$(TOOL_VERSIONS)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/simcache $(BUILD)/model $(BUILD)/cases $(BUILD)/mutants
+	rm -rf $(BUILD)/test $(BUILD)/simcache $(BUILD)/model $(BUILD)/cases $(BUILD)/mutants $(BUILD)/coverage

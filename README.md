@@ -54,7 +54,7 @@ These are built and run in the tests listed under Results:
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab`, `make formal-ci` and `make mutants-ci`. `.ci/run` installs what is missing and calls it.
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab`, `make formal-ci`, `make mutants-ci` and `make coverage-ci`. `.ci/run` installs what is missing and calls it.
 
 | Target | What it does |
 |---|---|
@@ -62,6 +62,7 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab`,
 | `make test` | Every unit and top-level test of both variants (`ONLY="name ..."` picks some, `J=n` sets the parallel runs) |
 | `make elab` | The synthesis tool's check of both builds for latches, loops and bad drivers |
 | `make mutants-ci` | The planted faults of the units listed as in CI in `dv/mutants/mutants.tsv`, each against its test |
+| `make coverage` | Line, branch and cover-point coverage of the RTL in Verilator over the tests of `dv/coverage/tests.list`; `make coverage-ci` is its CI form, which lets a listed known failure pass |
 | `make synth` | Synthesis of every shipped build at full size for ASAP7 at the slow corner, outside CI; its summary goes to `syn/results_<top>.txt` |
 | `make model` | The Murphi models (needs the `rumur` package), outside CI |
 | `make formal-ci` | The SymbiYosys proofs and covers that fit the CI budget, three at a time, each under a 360 s timeout |
@@ -86,6 +87,7 @@ Each figure was measured by the make target named beside it.
 | Thread creation per cycle with work, context manager | 1.25 (two clusters), 1.22 (four) | 1 | unit | `make test ONLY="fcm_ctx_rate fcm_ctx_rate_four"` |
 | Match unit intake per offered cycle | 1.000, and 1.005 with every flow in one bank | 1 | unit | `make test ONLY="match_intake_rate match_one_bank"` |
 | Lookaside payload into the ingress, 200-cycle host memory | 36.1 bytes per cycle | 31.25 | unit | `make test ONLY=dma_rate` |
+| Line and branch coverage of `rtl/`, passing runs only (unit tests and `top_smoke`) | 94.6% of lines, 89.6% of branches, 0 of 9 cover points | 90%, every cover point | 1 cluster and unit builds | `make coverage` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -53 ps by the layout estimate; 3.25 mm2 (1.58 mm2 of it in 6,388 macros), 11.6 M cells, 2.79 M flops | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
 
 `make model` passes its four models, as the Texoma-DFA protocol models document describes. They were rerun after the context manager moved its way state into RAMs: the context message model now marks a flow end at the segment start and writes an ended flow's context again after a write error, and a new cycle model checks the context lookup over its set row with the lagging drained-token count. The L1 cycle model took 296 seconds of its five minutes on a loaded machine. In its last full run `make formal` passed every proof and cover in 19 minutes, three at a time, except the match merge's bounded proof, which was stopped at 12 cycles and then passed at its present 11 in a run of its own (2 minutes). `make formal-ci` passed its 12 runs in 5 minutes. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 30 rows of the mutant table, 23 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), 2 are waived with their reasons (M05, M33) and none survive, so every unit's rows run in `make mutants-ci`.
@@ -100,7 +102,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The target tests do not run on the lookaside variant yet, and the four-cluster lookaside build is linted and elaborated but not simulated.
 - The statistics counters by stall cause (output held, no ready warp, L2 MSHRs full, DRAM read tags exhausted) and the hot-row hit counter are not built.
 - With about 30 jobs on the eight cores, the baseline runs of `cluster_random`, `top_backpressure`, `top_counters` and `top_regs` took longer than the default 300-second `MUTANT_TIMEOUT`, so `make mutants-ci` failed. It passed in 12 minutes with `MUTANT_TIMEOUT=900`.
-- Line and branch coverage are not measured.
+- Coverage misses its target (`make coverage`, listed as a known failure): most top-level and cluster runs fail in Verilator on `$past` and `$stable` checks inside generate loops (`a_rd_resp_stable`, `a_result_latency`, `a_req_stable`) that pass in the simulator, so the figure of 94.6% of lines and 89.6% of branches covers the passing unit runs and `top_smoke` only, and no cover point was reached in a passing run. The lookaside runs were not measured, the transition pipeline testbench does not elaborate in Verilator, and the coverage list does not yet fit its 8 minutes of CI.
 - The MSHR and scheduler proofs take 6 to 10 minutes each, so they run in `make formal` only and CI runs only their covers. The L2 bank and match merge proofs are bounded, to 24 and 11 cycles after reset (16 and 10 in CI).
 - `make synth` misses the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, after two runs (the first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster). The worst paths run from the lane queue's fetch candidate into the operand collector, and from the transition pipeline's result and wake registers across its border (18 to 20 ps short). Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
 - The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 629,000 flops, and the whole block 2.79 million.
