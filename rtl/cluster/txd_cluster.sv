@@ -137,6 +137,8 @@ module txd_cluster
 
   logic    [   NUM_LANES-1:0] fetch_valid;
   entry_t                     fetch_entry       [NUM_LANES];
+  logic    [   NUM_LANES-1:0] fetch_load;
+  entry_t                     fetch_pick        [NUM_LANES];
   page_t                      fetch_cur_page    [NUM_LANES];
   page_t                      fetch_next_page   [NUM_LANES];
   logic    [             7:0] fetch_offset      [NUM_LANES];
@@ -200,6 +202,8 @@ module txd_cluster
         .i_wake_marker     (wake_marker[l]),
         .o_fetch_valid     (fetch_valid[l]),
         .o_fetch_entry     (fetch_entry[l]),
+        .o_fetch_load      (fetch_load[l]),
+        .o_fetch_pick      (fetch_pick[l]),
         .i_fetch_taken     (fetch_taken[l]),
         .i_win_valid       (win_valid[l]),
         .i_win_entry       (win_entry[l]),
@@ -240,6 +244,9 @@ module txd_cluster
         .o_wake_state_bits  (wake_state_bits[l]),
         .i_wake_we          (wake_fire[l]),
         .i_wake_wsvec       (wake_wsvec[l]),
+        .i_fetch_load       (fetch_load[l]),
+        .i_fetch_pick       (fetch_pick[l]),
+        .i_fetch_valid      (fetch_valid[l]),
         .i_fetch_entry      (fetch_entry[l]),
         .o_fetch_cur_page   (fetch_cur_page[l]),
         .o_fetch_next_page  (fetch_next_page[l]),

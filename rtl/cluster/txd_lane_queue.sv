@@ -36,6 +36,8 @@ module txd_lane_queue
 
     output logic   o_fetch_valid,
     output entry_t o_fetch_entry,
+    output logic   o_fetch_load,
+    output entry_t o_fetch_pick,
     input  logic   i_fetch_taken,
     input  logic   i_win_valid,
     input  entry_t i_win_entry,
@@ -163,6 +165,10 @@ module txd_lane_queue
 
   assign o_fetch_valid = fetch_cand_valid_r;
   assign o_fetch_entry = fetch_cand_r;
+
+  // Let the operand collector read the pages of the next candidate as it loads
+  assign o_fetch_load  = fetch_load && fetch_pick_valid;
+  assign o_fetch_pick  = fetch_pick;
 
   // Tell whether a thread stays ready after a pop
   assign o_ready_more  = |(ready_bits & ~ready_grant);

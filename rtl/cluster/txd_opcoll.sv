@@ -45,7 +45,13 @@ module txd_opcoll
     input  svec_t                     i_wake_wsvec,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input  logic         i_fetch_load,
+    input  entry_t       i_fetch_pick,
+    // The held candidate is named for the checks alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         i_fetch_valid,
     input  entry_t       i_fetch_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     output page_t        o_fetch_cur_page,
     output page_t        o_fetch_next_page,
     output logic   [7:0] o_fetch_offset,
@@ -113,6 +119,11 @@ module txd_opcoll
   page_t                        cur_page_r          [ LANE_THREADS];
   page_t                        next_page_r         [ LANE_THREADS];
   logic      [             7:0] fetch_offset_r      [ LANE_THREADS];
+
+  // Operands of the window fetch candidate
+  page_t                        held_cur_page_r;
+  page_t                        held_next_page_r;
+  logic      [             7:0] held_offset_r;
 
   // Pick and S0 stage
   logic                         pick_any;
@@ -424,9 +435,20 @@ module txd_opcoll
   assign o_wake_state_bits  = wake_data.state_bits;
 
   // Read port of the window fetch
-  assign o_fetch_cur_page  = cur_page_r[i_fetch_entry];
-  assign o_fetch_next_page = next_page_r[i_fetch_entry];
-  assign o_fetch_offset    = fetch_offset_r[i_fetch_entry];
+  // The entry is read as the lane queue loads it as its candidate, so the
+  // fetch ports see flops. Nothing writes it while it waits, because creation
+  // takes a free entry and a window lands on a refilling one.
+  always_ff @(posedge i_clk) begin
+    if (i_fetch_load) begin
+      held_cur_page_r  <= cur_page_r[i_fetch_pick];
+      held_next_page_r <= next_page_r[i_fetch_pick];
+      held_offset_r    <= fetch_offset_r[i_fetch_pick];
+    end
+  end
+
+  assign o_fetch_cur_page  = held_cur_page_r;
+  assign o_fetch_next_page = held_next_page_r;
+  assign o_fetch_offset    = held_offset_r;
 
   // Update the entries. Creation, write-back, wake and window writes
   // always address different entries, because each acts on one thread state.
@@ -508,6 +530,17 @@ module txd_opcoll
       i_pick_again |-> !(i_win_valid && i_win_entry == i_pick_entry)
       && !(i_wake_we && i_wake_entry == i_pick_entry))
   else $error("txd_opcoll: lane picked again while its entry is written");
+  a_fetch_pick_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fetch_load |-> !(i_create_valid && i_create_entry == i_fetch_pick)
+      && !(i_win_valid && i_win_entry == i_fetch_pick))
+  else $error("txd_opcoll: fetch candidate %0d written as it loads", i_fetch_pick);
+  a_fetch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fetch_valid |-> (held_cur_page_r === cur_page_r[i_fetch_entry])
+      && (held_next_page_r === next_page_r[i_fetch_entry])
+      && (held_offset_r === fetch_offset_r[i_fetch_entry]))
+  else $error("txd_opcoll: fetch candidate %0d held stale pages or offset", i_fetch_entry);
 
   // Shadow of the thread table in flops
   // Every read from the register files is checked against the newest
