@@ -64,7 +64,10 @@ module txd_mshr
   logic                        fill_valid_r;
   logic        [L1_MSHR_W-1:0] fill_id_r;
   logic                        fill_err_r;
-  line_t                       fill_data_r;
+  line_t                       resp_data_r;
+  logic                        fill_fresh_r;
+  line_t                       hold_data_r;
+  line_t                       fill_data;
   bank_hash_t                  fill_bank_r;
   logic        [    SET_W-1:0] fill_set_r;
   logic        [    WAY_W-1:0] fill_way_r;
@@ -159,12 +162,35 @@ module txd_mshr
     if (resp_take) begin
       fill_id_r   <= resp_id;
       fill_err_r  <= i_l2_resp.err;
-      fill_data_r <= i_l2_resp.data;
       fill_bank_r <= bank_r[resp_id];
       fill_set_r  <= line_r[resp_id][SET_W-1:0];
       fill_way_r  <= way_r[resp_id];
     end
   end
+
+  // Capture the line in every cycle
+  // The line comes late from the L2 response crossbar, so it meets a flop
+  // without an enable. A line that waits for the wake engine moves to the
+  // hold register in the next cycle, before the capture register changes.
+  always_ff @(posedge i_clk) begin
+    resp_data_r <= i_l2_resp.data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_fresh_r <= 1'b0;
+    end else begin
+      fill_fresh_r <= resp_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_fresh_r) begin
+      hold_data_r <= resp_data_r;
+    end
+  end
+
+  assign fill_data = fill_fresh_r ? resp_data_r : hold_data_r;
 
   // Write the line into its L1 way
   // The fill goes only when the wake engine is idle. Its bank is closed to reads for
@@ -174,7 +200,7 @@ module txd_mshr
   assign o_fill_set   = fill_set_r;
   assign o_fill_way   = fill_way_r;
   assign o_fill_err   = fill_err_r;
-  assign o_fill_data  = fill_data_r;
+  assign o_fill_data  = fill_data;
 
   // Wake one waiter per lane and cycle
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
@@ -214,7 +240,7 @@ module txd_mshr
     if (fill_go) begin
       wake_id_r   <= fill_id_r;
       wake_err_r  <= fill_err_r;
-      wake_data_r <= fill_data_r;
+      wake_data_r <= fill_data;
     end
   end
 
@@ -305,6 +331,19 @@ module txd_mshr
       o_l2_req
   ))
   else $error("txd_mshr: line request changed while stalled");
+
+  // Keep the line of the last response whole, to check the capture and hold
+  line_t taken_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (resp_take) begin
+      taken_data_r <= i_l2_resp.data;
+    end
+  end
+
+  a_fill_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_go |-> fill_data == taken_data_r)
+  else $error("txd_mshr: MSHR %0d filled with another line", fill_id_r);
 
   a_resp_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_l2_resp_ready)
