@@ -81,7 +81,7 @@ module txd_mshr_props
     fill_id     = u_mshr.fill_id_r;
     fill_go     = u_mshr.fill_go;
     fill_err    = u_mshr.fill_err_r;
-    fill_data   = u_mshr.fill_data_r;
+    fill_data   = u_mshr.fill_data;
     fill_bank   = u_mshr.fill_bank_r;
     fill_set    = u_mshr.fill_set_r;
     fill_way    = u_mshr.fill_way_r;
