@@ -89,6 +89,8 @@ module txd_cluster
   logic    [   NUM_LANES-1:0] wake_valid;
   logic    [   NUM_LANES-1:0] wake_ready;
   wake_t                      wake              [NUM_LANES];
+  logic    [   NUM_LANES-1:0] wake_load;
+  entry_t                     wake_load_entry   [NUM_LANES];
 
   svec_t                      s5_svec           [NUM_LANES];
   svec_t                      wake_svec         [NUM_LANES];
@@ -237,6 +239,8 @@ module txd_cluster
         .o_s5_svec          (s5_svec[l]),
         .i_s5_we            (s5_we[l]),
         .i_s5_wsvec         (s5_wsvec[l]),
+        .i_wake_load        (wake_load[l]),
+        .i_wake_pick        (wake_load_entry[l]),
         .i_wake_entry       (wake[l].entry),
         .o_wake_svec        (wake_svec[l]),
         .o_wake_last_byte   (wake_last_byte[l]),
@@ -385,6 +389,8 @@ module txd_cluster
       .o_wake_valid    (wake_valid),
       .i_wake_ready    (wake_ready),
       .o_wake          (wake),
+      .o_wake_load     (wake_load),
+      .o_wake_load_entry(wake_load_entry),
       .o_l2_req_valid  (o_l2_req_valid),
       .i_l2_req_ready  (i_l2_req_ready),
       .o_l2_req        (o_l2_req),

@@ -34,7 +34,9 @@ module txd_mshr
     output line_t                       o_fill_data,
     output logic       [ NUM_LANES-1:0] o_wake_valid,
     input  logic       [ NUM_LANES-1:0] i_wake_ready,
-    output wake_t                       o_wake         [NUM_LANES]
+    output wake_t                       o_wake         [NUM_LANES],
+    output logic       [ NUM_LANES-1:0] o_wake_load,
+    output entry_t                      o_wake_load_entry[NUM_LANES]
 );
 
   typedef enum logic [1:0] {
@@ -216,6 +218,7 @@ module txd_mshr
         .i_wake_err   (wake_err_r),
         .i_wake_data  (wake_data_r),
         .o_load       (wake_load[l]),
+        .o_load_entry (o_wake_load_entry[l]),
         .o_remaining  (lane_remaining[l]),
         .o_wake_valid (o_wake_valid[l]),
         .i_wake_ready (i_wake_ready[l]),
@@ -224,6 +227,7 @@ module txd_mshr
   end
 
   assign remaining = lane_remaining != '0;
+  assign o_wake_load = wake_load;
 
   // Run the wake engine
   always_ff @(posedge i_clk) begin

@@ -15,6 +15,7 @@ module txd_mshr_lane
     input  logic                    i_wake_err,
     input  line_t                   i_wake_data,
     output logic                    o_load,
+    output entry_t                  o_load_entry,
     output logic                    o_remaining,
     output logic                    o_wake_valid,
     input  logic                    i_wake_ready,
@@ -50,6 +51,7 @@ module txd_mshr_lane
 
   assign load = i_wake_active && (match != '0) && (!wake_valid_r || i_wake_ready);
   assign o_load = load;
+  assign o_load_entry = pick_entry;
   assign o_remaining = (match & ~(load ? pick : '0)) != '0;
 
   // Record and retire waiters

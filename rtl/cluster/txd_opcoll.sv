@@ -35,6 +35,8 @@ module txd_opcoll
     input  svec_t  i_s5_wsvec,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input  logic                      i_wake_load,
+    input  entry_t                    i_wake_pick,
     input  entry_t                    i_wake_entry,
     output svec_t                     o_wake_svec,
     output logic                      o_wake_last_byte,
@@ -92,9 +94,7 @@ module txd_opcoll
     bank_hash_t             base_hash;
   } table_t;
 
-  // Operands of a step that a wake completes. The wake is known only in
-  // the cycle it completes, too late for a synchronous read, so these
-  // stay in flops.
+  // Operands of a step that a wake completes
   typedef struct packed {
     logic                    rescan;
     logic                    slot;
@@ -115,7 +115,6 @@ module txd_opcoll
 
   // Per-entry flops
   step_src_e                    step_src_r          [ LANE_THREADS];
-  parked_t                      parked_r            [ LANE_THREADS];
   page_t                        cur_page_r          [ LANE_THREADS];
   page_t                        next_page_r         [ LANE_THREADS];
   logic      [             7:0] fetch_offset_r      [ LANE_THREADS];
@@ -412,14 +411,21 @@ module txd_opcoll
     park_data.window_last = issue_window_last_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (issue_valid_r) begin
-      parked_r[issue_entry_r] <= park_data;
-    end
-  end
-
-  // Read port of the wake
-  assign wake_data = parked_r[i_wake_entry];
+  // Read them as the waiter moves into its wake register
+  // The wake write-back then starts from flops. The entry is parked, so it is
+  // not issued and its word is not written while it is read.
+  txd_ram_1r1w #(
+      .WIDTH($bits(parked_t)),
+      .DEPTH(LANE_THREADS)
+  ) u_parked_ram (
+      .i_clk  (i_clk),
+      .i_we   (issue_valid_r),
+      .i_waddr(issue_entry_r),
+      .i_wdata(park_data),
+      .i_re   (i_wake_load),
+      .i_raddr(i_wake_pick),
+      .o_rdata(wake_data)
+  );
 
   always_comb begin
     o_wake_svec        = '0;
@@ -530,6 +536,10 @@ module txd_opcoll
       i_pick_again |-> !(i_win_valid && i_win_entry == i_pick_entry)
       && !(i_wake_we && i_wake_entry == i_pick_entry))
   else $error("txd_opcoll: lane picked again while its entry is written");
+  a_wake_pick_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wake_load |-> !(issue_valid_r && issue_entry_r == i_wake_pick))
+  else $error("txd_opcoll: waiter %0d issued as its wake loads", i_wake_pick);
   a_fetch_pick_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fetch_load |-> !(i_create_valid && i_create_entry == i_fetch_pick)

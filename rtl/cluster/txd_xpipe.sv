@@ -21,6 +21,8 @@ module txd_xpipe
     output logic     [NUM_LANES-1:0] o_wake_valid,
     input  logic     [NUM_LANES-1:0] i_wake_ready,
     output wake_t                    o_wake          [NUM_LANES],
+    output logic     [NUM_LANES-1:0] o_wake_load,
+    output entry_t                   o_wake_load_entry[NUM_LANES],
     output logic                     o_l2_req_valid,
     input  logic                     i_l2_req_ready,
     output l2_req_t                  o_l2_req,
@@ -282,7 +284,9 @@ module txd_xpipe
       .o_fill_data    (fill_data),
       .o_wake_valid   (o_wake_valid),
       .i_wake_ready   (i_wake_ready),
-      .o_wake         (o_wake)
+      .o_wake         (o_wake),
+      .o_wake_load    (o_wake_load),
+      .o_wake_load_entry(o_wake_load_entry)
   );
 
 `ifndef SYNTHESIS
