@@ -171,7 +171,23 @@ module txd_lane_queue
   assign o_fetch_pick  = fetch_pick;
 
   // Tell whether a thread stays ready after a pop
-  assign o_ready_more  = |(ready_bits & ~ready_grant);
+  // That takes two ready entries, which a tree finds without the arbiter's
+  // grant, because the scheduler counts these bits of every lane in one cycle.
+  function automatic logic two_set(input logic [LANE_THREADS-1:0] bits);
+    logic [LANE_THREADS-1:0] seen;
+    logic [LANE_THREADS-1:0] more;
+    seen = bits;
+    more = '0;
+    for (int width = LANE_THREADS; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        more[i] = more[2*i] || more[2*i+1] || (seen[2*i] && seen[2*i+1]);
+        seen[i] = seen[2*i] || seen[2*i+1];
+      end
+    end
+    return more[0];
+  endfunction
+
+  assign o_ready_more = two_set(ready_bits);
 
   // Next entry states
   always_comb begin
@@ -262,6 +278,10 @@ module txd_lane_queue
   a_create_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_create_valid |-> o_free_valid)
   else $error("txd_lane_queue: creation without a free entry");
+  a_ready_more :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ready_more == ($countones(ready_bits) > 1))
+  else $error("txd_lane_queue: ready count after a pop is wrong");
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_ready_valid)
   else $error("txd_lane_queue: pop of an empty ready queue");
