@@ -279,8 +279,7 @@ module txd_lane_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_create_valid |-> o_free_valid)
   else $error("txd_lane_queue: creation without a free entry");
   a_ready_more :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ready_more == ($countones(ready_bits) > 1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready_more == !$onehot0(ready_bits))
   else $error("txd_lane_queue: ready count after a pop is wrong");
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_ready_valid)

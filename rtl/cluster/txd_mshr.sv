@@ -17,9 +17,9 @@ module txd_mshr
     input  bank_hash_t                  i_alloc_bank,
     input  logic       [     WAY_W-1:0] i_alloc_way,
     input  logic       [ NUM_LANES-1:0] i_park,
-    input  entry_t                      i_park_entry   [NUM_LANES],
-    input  logic       [ L1_MSHR_W-1:0] i_park_id      [NUM_LANES],
-    input  logic       [WORD_SEL_W-1:0] i_park_word    [NUM_LANES],
+    input  entry_t                      i_park_entry     [NUM_LANES],
+    input  logic       [ L1_MSHR_W-1:0] i_park_id        [NUM_LANES],
+    input  logic       [WORD_SEL_W-1:0] i_park_word      [NUM_LANES],
     output logic                        o_l2_req_valid,
     input  logic                        i_l2_req_ready,
     output l2_req_t                     o_l2_req,
@@ -34,7 +34,7 @@ module txd_mshr
     output line_t                       o_fill_data,
     output logic       [ NUM_LANES-1:0] o_wake_valid,
     input  logic       [ NUM_LANES-1:0] i_wake_ready,
-    output wake_t                       o_wake         [NUM_LANES],
+    output wake_t                       o_wake           [NUM_LANES],
     output logic       [ NUM_LANES-1:0] o_wake_load,
     output entry_t                      o_wake_load_entry[NUM_LANES]
 );
@@ -198,11 +198,11 @@ module txd_mshr
   // The fill goes only when the wake engine is idle. Its bank is closed to reads for
   // that cycle, so the last join to this MSHR is registered before waking starts.
   assign o_fill_valid = fill_go;
-  assign o_fill_bank  = fill_bank_r;
-  assign o_fill_set   = fill_set_r;
-  assign o_fill_way   = fill_way_r;
-  assign o_fill_err   = fill_err_r;
-  assign o_fill_data  = fill_data;
+  assign o_fill_bank = fill_bank_r;
+  assign o_fill_set = fill_set_r;
+  assign o_fill_way = fill_way_r;
+  assign o_fill_err = fill_err_r;
+  assign o_fill_data = fill_data;
 
   // Wake one waiter per lane and cycle
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
@@ -226,7 +226,7 @@ module txd_mshr
     );
   end
 
-  assign remaining = lane_remaining != '0;
+  assign remaining   = lane_remaining != '0;
   assign o_wake_load = wake_load;
 
   // Run the wake engine
