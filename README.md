@@ -86,6 +86,7 @@ Each figure was measured by the make target named beside it.
 | Match unit intake per offered cycle | 1.000, and 1.005 with every flow in one bank | 1 | unit | `make test ONLY="match_intake_rate match_one_bank"` |
 | Lookaside payload into the ingress, 200-cycle host memory | 36.1 bytes per cycle | 31.25 | unit | `make test ONLY=dma_rate` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -53 ps by the layout estimate; 3.25 mm2 (1.58 mm2 of it in 6,388 macros), 11.6 M cells, 2.79 M flops | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
+| Synthesis of one cluster alone, flat, slow corner | worst setup slack +72 ps by the layout estimate; 0.50 mm2, 2.64 M cells | 2,500 ps clock | one cluster, full size | `make synth-unit-txd_cluster` |
 | Synthesis of one cluster, with the operand collector and the transition pipeline kept whole as in `make synth`, slow corner | worst setup slack +20 ps by the layout estimate of the whole cluster; -16.5 ps on the operand collector's own border; 0.50 mm2, 2.63 M cells, 648,000 flops | 2,500 ps clock | one cluster, full size | `make synth-txd_cluster FLIST_txd_cluster=rtl/txd_inline.f SYNTH_UNITS="txd_opcoll txd_xpipe"` |
 
 `make model` passes its three models, as described in `doc/protocol_models.rst`; they were not rerun after the context manager moved its way state into RAMs, whose fetch and write-back rules are unchanged. `make formal` passed every proof and every cover but one when it was last run in full, as described in `doc/verification.rst`. For this build the MSHR, address-stage, allocation and new hot-row arbitration proofs were rerun and pass; the lane-queue and scheduler proofs, whose units did not change, were not. Of the 30 rows of the mutant table, 22 are killed by their tests, 3 are proved equivalent with eqy (M10, M30, M32), 2 are waived with their reasons (M05, M33) and 3 survive (see below).
@@ -102,7 +103,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - Mutants M16 (context manager), M23 (ingress) and M24 (payload buffer) survive their tests and have no equivalence proof yet, so the rows of those units are not in CI. The row of the AXI master (M30) is proved equivalent, but its proof takes about 15 minutes, so it is not in CI either.
 - Line and branch coverage are not measured, and the formal proofs are not part of CI.
 - In `make formal`, the scheduler's cover of a slot that waits exactly seven cycles is not reached within its depth since a slot may issue again right after its write-back. The bound itself is proved.
-- `make synth` missed the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, and it has not been rerun since its worst paths were changed. The operand collector now reads the window-fetch candidate's pages (53 ps short) as the lane queue loads the candidate, it reads a wake's operands as the waiter moves into its wake register, and the MSHR takes the L2 line (4 ps short) into a flop without an enable. One cluster with the same units kept whole met the clock by 20 ps in the timing of the whole cluster after these changes, where it had missed by 32 ps (on a wake's entry into the operand collector, 61 ps short at its border). Each unit that is built once is also timed against its own border. There the operand collector still misses by 13 to 16.5 ps on the flops behind its fetch and wake ports, and the transition pipeline's result port (20 ps short) and the collector's carry to the write-back (0.1 ps short) were not changed. Only `make synth` times these borders as the whole inline top sets them, and paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
+- `make synth` missed the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, and it has not been rerun since its worst paths were changed. The operand collector now reads the window-fetch candidate's pages (53 ps short) as the lane queue loads the candidate, it reads a wake's operands as the waiter moves into its wake register, and the MSHR takes the L2 line (4 ps short) into a flop without an enable. After these changes one cluster meets the clock by 72 ps when it is synthesized flat, and by 20 ps in the timing of the whole cluster when the same units are kept whole, where it had missed by 32 ps (on a wake's entry into the operand collector, 61 ps short at its border). Each unit that is built once is also timed against its own border. There the operand collector still misses by 13 to 16.5 ps on the flops behind its fetch and wake ports, and the transition pipeline's result port (20 ps short) and the collector's carry to the write-back (0.1 ps short) were not changed. Only `make synth` times these borders as the whole inline top sets them, and paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
 - The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 629,000 flops, and the whole block 2.79 million.
 - There is no `make pnr` yet.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
