@@ -89,7 +89,7 @@ Each figure was measured by the make target named beside it.
 | Synthesis of one cluster alone, flat, slow corner | worst setup slack +72 ps by the layout estimate; 0.50 mm2, 2.64 M cells | 2,500 ps clock | one cluster, full size | `make synth-unit-txd_cluster` |
 | Synthesis of one cluster, with the operand collector and the transition pipeline kept whole as in `make synth`, slow corner | worst setup slack +20 ps by the layout estimate of the whole cluster; -16.5 ps on the operand collector's own border; 0.50 mm2, 2.63 M cells, 648,000 flops | 2,500 ps clock | one cluster, full size | `make synth-txd_cluster FLIST_txd_cluster=rtl/txd_inline.f SYNTH_UNITS="txd_opcoll txd_xpipe"` |
 
-`make model` passes its three models, as described in `doc/protocol_models.rst`; they were not rerun after the context manager moved its way state into RAMs, whose fetch and write-back rules are unchanged. `make formal` passed every proof and every cover but one when it was last run in full, as described in `doc/verification.rst`. For this build the MSHR, address-stage, allocation and new hot-row arbitration proofs were rerun and pass; the lane-queue and scheduler proofs, whose units did not change, were not. Of the 30 rows of the mutant table, 22 are killed by their tests, 3 are proved equivalent with eqy (M10, M30, M32), 2 are waived with their reasons (M05, M33) and 3 survive (see below).
+`make model` passes its three models, as described in `doc/protocol_models.rst`; they were not rerun after the context manager moved its way state into RAMs, whose fetch and write-back rules are unchanged. `make formal` passed every proof and every cover but one when it was last run in full, as described in `doc/verification.rst`. For this build the MSHR, lane-queue, address-stage, allocation and new hot-row arbitration proofs were rerun and pass; the scheduler proof, whose unit did not change, was not. Of the 30 rows of the mutant table, 22 are killed by their tests, 3 are proved equivalent with eqy (M10, M30, M32), 2 are waived with their reasons (M05, M33) and 3 survive (see below).
 
 ## Known issues
 
