@@ -91,6 +91,8 @@ module txd_cluster
   logic    [   NUM_LANES-1:0] wake_valid;
   logic    [   NUM_LANES-1:0] wake_ready;
   wake_t                      wake              [NUM_LANES];
+  logic    [   NUM_LANES-1:0] wake_load;
+  entry_t                     wake_load_entry   [NUM_LANES];
 
   svec_t                      s5_svec           [NUM_LANES];
   svec_t                      wake_svec         [NUM_LANES];
@@ -139,6 +141,8 @@ module txd_cluster
 
   logic    [   NUM_LANES-1:0] fetch_valid;
   entry_t                     fetch_entry       [NUM_LANES];
+  logic    [   NUM_LANES-1:0] fetch_load;
+  entry_t                     fetch_pick        [NUM_LANES];
   page_t                      fetch_cur_page    [NUM_LANES];
   page_t                      fetch_next_page   [NUM_LANES];
   logic    [             7:0] fetch_offset      [NUM_LANES];
@@ -204,6 +208,8 @@ module txd_cluster
         .i_wake_marker     (wake_marker[l]),
         .o_fetch_valid     (fetch_valid[l]),
         .o_fetch_entry     (fetch_entry[l]),
+        .o_fetch_load      (fetch_load[l]),
+        .o_fetch_pick      (fetch_pick[l]),
         .i_fetch_taken     (fetch_taken[l]),
         .i_win_valid       (win_valid[l]),
         .i_win_entry       (win_entry[l]),
@@ -238,6 +244,8 @@ module txd_cluster
         .o_s5_svec          (s5_svec[l]),
         .i_s5_we            (s5_we[l]),
         .i_s5_wsvec         (s5_wsvec[l]),
+        .i_wake_load        (wake_load[l]),
+        .i_wake_pick        (wake_load_entry[l]),
         .i_wake_entry       (wake[l].entry),
         .o_wake_svec        (wake_svec[l]),
         .o_wake_last_byte   (wake_last_byte[l]),
@@ -245,6 +253,9 @@ module txd_cluster
         .o_wake_state_bits  (wake_state_bits[l]),
         .i_wake_we          (wake_fire[l]),
         .i_wake_wsvec       (wake_wsvec[l]),
+        .i_fetch_load       (fetch_load[l]),
+        .i_fetch_pick       (fetch_pick[l]),
+        .i_fetch_valid      (fetch_valid[l]),
         .i_fetch_entry      (fetch_entry[l]),
         .o_fetch_cur_page   (fetch_cur_page[l]),
         .o_fetch_next_page  (fetch_next_page[l]),
@@ -383,6 +394,8 @@ module txd_cluster
       .o_wake_valid    (wake_valid),
       .i_wake_ready    (wake_ready),
       .o_wake          (wake),
+      .o_wake_load     (wake_load),
+      .o_wake_load_entry(wake_load_entry),
       .o_l2_req_valid  (o_l2_req_valid),
       .i_l2_req_ready  (i_l2_req_ready),
       .o_l2_req        (o_l2_req),

@@ -36,6 +36,8 @@ module txd_lane_queue
 
     output logic   o_fetch_valid,
     output entry_t o_fetch_entry,
+    output logic   o_fetch_load,
+    output entry_t o_fetch_pick,
     input  logic   i_fetch_taken,
     input  logic   i_win_valid,
     input  entry_t i_win_entry,
@@ -165,8 +167,28 @@ module txd_lane_queue
   assign o_fetch_valid = fetch_cand_valid_r;
   assign o_fetch_entry = fetch_cand_r;
 
+  // Let the operand collector read the pages of the next candidate as it loads
+  assign o_fetch_load  = fetch_load && fetch_pick_valid;
+  assign o_fetch_pick  = fetch_pick;
+
   // Tell whether a thread stays ready after a pop
-  assign o_ready_more  = |(ready_bits & ~ready_grant);
+  // That takes two ready entries, which a tree finds without the arbiter's
+  // grant, because the scheduler counts these bits of every lane in one cycle.
+  function automatic logic two_set(input logic [LANE_THREADS-1:0] bits);
+    logic [LANE_THREADS-1:0] seen;
+    logic [LANE_THREADS-1:0] more;
+    seen = bits;
+    more = '0;
+    for (int width = LANE_THREADS; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        more[i] = more[2*i] || more[2*i+1] || (seen[2*i] && seen[2*i+1]);
+        seen[i] = seen[2*i] || seen[2*i+1];
+      end
+    end
+    return more[0];
+  endfunction
+
+  assign o_ready_more = two_set(ready_bits);
 
   // Next entry states
   always_comb begin
@@ -258,6 +280,9 @@ module txd_lane_queue
   a_create_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_create_valid |-> o_free_valid)
   else $error("txd_lane_queue: creation without a free entry");
+  a_ready_more :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready_more == !$onehot0(ready_bits))
+  else $error("txd_lane_queue: ready count after a pop is wrong");
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_ready_valid)
   else $error("txd_lane_queue: pop of an empty ready queue");

@@ -89,8 +89,10 @@ Each figure was measured by the make target named beside it.
 | Lookaside payload into the ingress, 200-cycle host memory | 36.1 bytes per cycle | 31.25 | unit | `make test ONLY=dma_rate` |
 | Line and branch coverage of `rtl/`, passing runs only (unit tests and `top_smoke`) | 94.6% of lines, 89.6% of branches, 0 of 9 cover points | 90%, every cover point | 1 cluster and unit builds | `make coverage` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -53 ps by the layout estimate; 3.25 mm2 (1.58 mm2 of it in 6,388 macros), 11.6 M cells, 2.79 M flops | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
+| Synthesis of one cluster alone, flat, slow corner | worst setup slack +72 ps by the layout estimate; 0.50 mm2, 2.64 M cells | 2,500 ps clock | one cluster, full size | `make synth-unit-txd_cluster` |
+| Synthesis of one cluster, with the operand collector and the transition pipeline kept whole as in `make synth`, slow corner | worst setup slack +20 ps by the layout estimate of the whole cluster; -16.5 ps on the operand collector's own border; 0.50 mm2, 2.63 M cells, 648,000 flops | 2,500 ps clock | one cluster, full size | `make synth-txd_cluster FLIST_txd_cluster=rtl/txd_inline.f SYNTH_UNITS="txd_opcoll txd_xpipe"` |
 
-`make model` passes its four models, as the Texoma-DFA protocol models document describes. They were rerun after the context manager moved its way state into RAMs: the context message model now marks a flow end at the segment start and writes an ended flow's context again after a write error, and a new cycle model checks the context lookup over its set row with the lagging drained-token count. The L1 cycle model took 296 seconds of its five minutes on a loaded machine. In its last full run `make formal` passed every proof and cover in 19 minutes, three at a time, except the match merge's bounded proof, which was stopped at 12 cycles and then passed at its present 11 in a run of its own (2 minutes). `make formal-ci` passed its 12 runs in 5 minutes. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 30 rows of the mutant table, 23 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), 2 are waived with their reasons (M05, M33) and none survive, so every unit's rows run in `make mutants-ci`.
+`make model` passes its four models, as the Texoma-DFA protocol models document describes. They were rerun after the context manager moved its way state into RAMs: the context message model now marks a flow end at the segment start and writes an ended flow's context again after a write error, and a new cycle model checks the context lookup over its set row with the lagging drained-token count. The L1 cycle model took 296 seconds of its five minutes on a loaded machine. In its last full run `make formal` passed every proof and cover in 19 minutes, three at a time, except the match merge's bounded proof, which was stopped at 12 cycles and then passed at its present 11 in a run of its own (2 minutes). `make formal-ci` passed its 12 runs in 5 minutes. The lane-queue and MSHR proofs were rerun after those units changed for timing, and pass. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 30 rows of the mutant table, 23 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), 2 are waived with their reasons (M05, M33) and none survive, so every unit's rows run in `make mutants-ci`.
 
 ## Known issues
 
@@ -104,7 +106,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - With about 30 jobs on the eight cores, the baseline runs of `cluster_random`, `top_backpressure`, `top_counters` and `top_regs` took longer than the default 300-second `MUTANT_TIMEOUT`, so `make mutants-ci` failed. It passed in 12 minutes with `MUTANT_TIMEOUT=900`.
 - Coverage misses its target (`make coverage`, listed as a known failure): most top-level and cluster runs fail in Verilator on `$past` and `$stable` checks inside generate loops (`a_rd_resp_stable`, `a_result_latency`, `a_req_stable`) that pass in the simulator, so the figure of 94.6% of lines and 89.6% of branches covers the passing unit runs and `top_smoke` only, and no cover point was reached in a passing run. The lookaside runs were not measured, the transition pipeline testbench does not elaborate in Verilator, and the coverage list does not yet fit its 8 minutes of CI.
 - The MSHR and scheduler proofs take 6 to 10 minutes each, so they run in `make formal` only and CI runs only their covers. The L2 bank and match merge proofs are bounded, to 24 and 11 cycles after reset (16 and 10 in CI).
-- `make synth` misses the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, after two runs (the first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster). The worst paths run from the lane queue's fetch candidate into the operand collector, and from the transition pipeline's result and wake registers across its border (18 to 20 ps short). Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
+- `make synth` missed the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, and it has not been rerun since its worst paths were changed. The operand collector now reads the window-fetch candidate's pages (53 ps short) as the lane queue loads the candidate, it reads a wake's operands as the waiter moves into its wake register, and the MSHR takes the L2 line (4 ps short) into a flop without an enable. After these changes one cluster meets the clock by 72 ps when it is synthesized flat, and by 20 ps in the timing of the whole cluster when the same units are kept whole, where it had missed by 32 ps (on a wake's entry into the operand collector, 61 ps short at its border). Each unit that is built once is also timed against its own border. There the operand collector still misses by 13 to 16.5 ps on the flops behind its fetch and wake ports, and the transition pipeline's result port (20 ps short) and the collector's carry to the write-back (0.1 ps short) were not changed. Only `make synth` times these borders as the whole inline top sets them, and paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
 - The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 629,000 flops, and the whole block 2.79 million.
 - There is no `make pnr` yet.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
