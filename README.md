@@ -36,7 +36,7 @@ These are built and run in the tests listed under Results:
 - Clusters with 32 thread entries per lane held in register files, eight warp slots with threshold switching and an oldest-first fallback, per-thread windows, and a six-stage step loop through a 64-bank L1 with same-word broadcast and 32 MSHRs with lane-waiter merging. Beside the L1, a hot-row table of 64 banks serves the steps from each group's start state and one named resting state, loaded by COMMIT.
 - An eight-bank L2 with MSHRs that merge requests from every requester, and an AXI4 master with a shared pool of 128 read tags.
 - A match unit that takes one accept record per cycle, merges the events of a flow's groups into nondecreasing end-offset order and emits a done token per segment, so segments are released in per-flow arrival order.
-- Control with the full register map, a commit sequencer that loads the byte-class maps and hot rows into every cluster, slot retirement, interrupts and statistics counters. The C register header is `sw/txd_regs.h`.
+- Control with the full register map, a commit sequencer that loads the byte-class maps and hot rows into every cluster, slot retirement, interrupts, and statistics counters of traffic, errors, misses, conflicts, hot-row hits and stalls by cause (input held, output held, no ready warp, MSHRs full, L2 MSHRs full, DRAM read tags exhausted), with the lane counters also per cluster. The C register header is `sw/txd_regs.h`.
 - RAM wrappers that build every array over 4,096 bits from the ASAP7 platform's RAM macros, with simulation models of the macros in `rtl/lib/macros/`, so the tests run the same tiling that synthesis gets.
 
 ## Layout
@@ -101,9 +101,6 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - Throughput is missed at full size (`top_throughput_full`, 9.97 of 62.5 useful steps per cycle, measured on two builds). With 32K-state groups, 28 to 31 of the 32 MSHRs of each cluster stay busy at about 110 cycles per fill, the traffic needs about 0.02 DRAM line reads per step (about 82 bytes per cycle at the target, twice the 41 bytes per cycle budget), and finished threads then wait for their flow's other group while the payload buffer fills. More misses in flight per cluster, a shorter L2 path and a decision on the traffic's miss profile are open.
 - Lane utilization is missed at full size (`top_utilization_full` 61.6%, `top_utilization_mix_full` 61.0%, measured on two builds). The payload buffer stays full (468 of 512 KiB) with the input held 36% of the time, about 780 threads are resident and the warps average about 20 lanes over eight slots, so each thread steps every 8.4 cycles instead of 6. One cluster fed directly reaches 79%.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, where 70% is out of reach, so they report figures but claim nothing.
-- The target tests do not run on the lookaside variant yet, and the four-cluster lookaside build is linted and elaborated but not simulated.
-- The statistics counters by stall cause (output held, no ready warp, L2 MSHRs full, DRAM read tags exhausted) and the hot-row hit counter are not built.
-- With about 30 jobs on the eight cores, the baseline runs of `cluster_random`, `top_backpressure`, `top_counters` and `top_regs` took longer than the default 300-second `MUTANT_TIMEOUT`, so `make mutants-ci` failed. It passed in 12 minutes with `MUTANT_TIMEOUT=900`.
 - Coverage misses its target (`make coverage`, listed as a known failure): most top-level and cluster runs fail in Verilator on `$past` and `$stable` checks inside generate loops (`a_rd_resp_stable`, `a_result_latency`, `a_req_stable`) that pass in the simulator, so the figure of 94.6% of lines and 89.6% of branches covers the passing unit runs and `top_smoke` only, and no cover point was reached in a passing run. The lookaside runs were not measured, the transition pipeline testbench does not elaborate in Verilator, and the coverage list does not yet fit its 8 minutes of CI.
 - The MSHR and scheduler proofs take 6 to 10 minutes each, so they run in `make formal` only and CI runs only their covers. The L2 bank and match merge proofs are bounded, to 24 and 11 cycles after reset (16 and 10 in CI).
 - `make synth` missed the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, and it has not been rerun since its worst paths were changed. The operand collector now reads the window-fetch candidate's pages (53 ps short) as the lane queue loads the candidate, it reads a wake's operands as the waiter moves into its wake register, and the MSHR takes the L2 line (4 ps short) into a flop without an enable. After these changes one cluster meets the clock by 72 ps when it is synthesized flat, and by 20 ps in the timing of the whole cluster when the same units are kept whole, where it had missed by 32 ps (on a wake's entry into the operand collector, 61 ps short at its border). Each unit that is built once is also timed against its own border. There the operand collector still misses by 13 to 16.5 ps on the flops behind its fetch and wake ports, and the transition pipeline's result port (20 ps short) and the collector's carry to the write-back (0.1 ps short) were not changed. Only `make synth` times these borders as the whole inline top sets them, and paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
