@@ -168,7 +168,7 @@ mutants mutants-ci:
 
 # Check and show the tools
 tools:
-	@for t in verilator slang yosys eqy $(PYTHON) $(TOOL_PROGRAMS); do \
+	@for t in verilator verilator_coverage slang yosys sby eqy $(PYTHON) $(TOOL_PROGRAMS); do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
 	verilator --version
 	slang --version
