@@ -22,16 +22,22 @@ class txd_cnt_probe;
 
   static longint unsigned l2_cycles;
   static longint unsigned l2_waiting;
-  static longint unsigned l2_waiting_full;
   static longint unsigned l2_full_low;
   static longint unsigned l2_full_high;
+  static longint unsigned l2_requests;
+  static longint unsigned l2_answers;
   static int unsigned l2_peak;
   static longint unsigned axi_cycles;
   static longint unsigned axi_exhausted_low;
   static longint unsigned axi_exhausted_high;
-  static longint unsigned axi_l2_waiting_120;
-  static longint unsigned axi_ar_held;
+  static int unsigned axi_l2_now;
+  static int unsigned axi_ctx_now;
+  static int unsigned axi_l2_peak;
+  static int unsigned axi_ctx_peak;
   static int unsigned axi_peak;
+  static int unsigned axi_l2_recent;
+  static int unsigned axi_ctx_recent;
+  static int unsigned axi_recent;
   static longint unsigned egress_cycles;
   static longint unsigned egress_held;
   static longint unsigned ring_full_held;
@@ -64,16 +70,22 @@ class txd_cnt_probe;
     thread_cluster.delete();
     l2_cycles = 0;
     l2_waiting = 0;
-    l2_waiting_full = 0;
     l2_full_low = 0;
     l2_full_high = 0;
+    l2_requests = 0;
+    l2_answers = 0;
     l2_peak = 0;
     axi_cycles = 0;
     axi_exhausted_low = 0;
     axi_exhausted_high = 0;
-    axi_l2_waiting_120 = 0;
-    axi_ar_held = 0;
+    axi_l2_now = 0;
+    axi_ctx_now = 0;
+    axi_l2_peak = 0;
+    axi_ctx_peak = 0;
     axi_peak = 0;
+    axi_l2_recent = 0;
+    axi_ctx_recent = 0;
+    axi_recent = 0;
     egress_cycles = 0;
     egress_held = 0;
     ring_full_held = 0;
@@ -125,30 +137,34 @@ class txd_cnt_probe;
     issued_now[cluster] = 0;
   endfunction
 
-  static function void l2_cycle(int unsigned in_use, bit waiting);
+  // CNT[25] counts a waiting request for certain in a cycle in which the bank's DRAM port shows 16
+  // line reads in flight or offered. It can count one at most in a cycle in which the bank has 16
+  // lines asked for and not yet answered, because an MSHR is held only for such a line.
+  static function void l2_cycle(int unsigned in_use, int unsigned may_use, bit waiting);
     l2_cycles++;
     if (in_use > l2_peak) l2_peak = in_use;
     if (waiting) l2_waiting++;
-    if (waiting && in_use >= L2_MSHRS) l2_waiting_full++;
+    if (waiting && in_use >= L2_MSHRS) l2_full_low++;
+    if (waiting && may_use >= L2_MSHRS) l2_full_high++;
     if (in_use > L2_MSHRS) tb_error($sformatf("an L2 bank holds %0d line reads, above its %0d MSHRs", in_use, L2_MSHRS));
   endfunction
 
-  // A request that waited and then allocated an MSHR: each cycle of its wait had a miss to allocate,
-  // and the cycles in which the bank's port showed all MSHRs in use count for certain
-  static function void l2_allocated(longint unsigned waited, longint unsigned waited_full);
-    l2_full_high += waited;
-    l2_full_low += waited_full;
-  endfunction
-
-  // All tags in use for certain when 128 reads are out, and possibly when the port shows
-  // two fewer, because a tag may be taken before ARVALID and freed after the read data
-  static function void axi_cycle(int unsigned outstanding, bit l2_wish, bit ctx_wish, bit ar_held);
+  // CNT[26] counts a cycle for certain when a read is offered and the reads on the AXI port fill
+  // the tags it may use, and at most when a read is offered or taken and not yet issued while the
+  // reads taken and not yet handed back could fill them
+  static function void axi_cycle(int unsigned l2_reads, int unsigned ctx_reads, bit exhausted, bit may_be_exhausted);
     axi_cycles++;
-    if (outstanding > axi_peak) axi_peak = outstanding;
-    if (outstanding >= AXI_READ_TAGS && (l2_wish || ctx_wish)) axi_exhausted_low++;
-    if (outstanding + 2 >= AXI_READ_TAGS && (l2_wish || ctx_wish || ar_held)) axi_exhausted_high++;
-    if (outstanding >= AXI_READ_TAGS - AXI_CTX_TAGS && outstanding < AXI_READ_TAGS && l2_wish) axi_l2_waiting_120++;
-    if (ar_held) axi_ar_held++;
+    axi_l2_now = l2_reads;
+    axi_ctx_now = ctx_reads;
+    if (l2_reads > axi_l2_peak) axi_l2_peak = l2_reads;
+    if (ctx_reads > axi_ctx_peak) axi_ctx_peak = ctx_reads;
+    if (l2_reads + ctx_reads > axi_peak) axi_peak = l2_reads + ctx_reads;
+    if (l2_reads > axi_l2_recent) axi_l2_recent = l2_reads;
+    if (ctx_reads > axi_ctx_recent) axi_ctx_recent = ctx_reads;
+    if (l2_reads + ctx_reads > axi_recent) axi_recent = l2_reads + ctx_reads;
+    if (exhausted) axi_exhausted_low++;
+    if (may_be_exhausted) axi_exhausted_high++;
+    if (exhausted && !may_be_exhausted) tb_error("a read tag count that is certain exceeds the one that is possible");
   endfunction
 
   static function void egress_cycle(bit has_record, bit ring_full, bit aw_stall, bit w_stall);
@@ -334,6 +350,9 @@ class txd_test_counters;
     tb_note($sformatf("DRAM reads take %0d to %0d cycles, %0d flows, %0d segments with deep walks",
                       env.dram.read_latency, env.dram.read_latency + env.dram.read_jitter, cfg.num_flows,
                       segments));
+    fork
+      report_reads(1000);
+    join_none
     send_deep_traffic();
 
     // Start new flows while the table reads hold the L2 busy, so that their context reads meet them
@@ -343,6 +362,20 @@ class txd_test_counters;
     end
     env.wait_idle();
     check_at_rest();
+  endtask
+
+  // Report the DRAM reads in flight while the stall traffic runs
+  task report_reads(int unsigned interval);
+    while (counting) begin
+      env.clocks(interval);
+      tb_note($sformatf("DRAM reads in the last %0d cycles: at most %0d (L2 %0d, context %0d); tags exhausted so far for certain %0d cycles, possibly %0d; L2 waits with 16 reads out %0d",
+                        interval, txd_cnt_probe::axi_recent, txd_cnt_probe::axi_l2_recent,
+                        txd_cnt_probe::axi_ctx_recent, txd_cnt_probe::axi_exhausted_low,
+                        txd_cnt_probe::axi_exhausted_high, txd_cnt_probe::l2_full_low));
+      txd_cnt_probe::axi_recent = 0;
+      txd_cnt_probe::axi_l2_recent = 0;
+      txd_cnt_probe::axi_ctx_recent = 0;
+    end
   endtask
 
   // Short segments of flows not seen before, each of which reads its context from DRAM
@@ -448,7 +481,11 @@ class txd_test_counters;
       check_cluster_ports(c);
     end
 
-    // Stall counters of the shared units
+    // Stall counters of the shared units, between the bounds that their monitors took from the ports
+    if (txd_cnt_probe::l2_requests != txd_cnt_probe::l2_answers) begin
+      tb_error($sformatf("the L2 banks took %0d requests and answered %0d", txd_cnt_probe::l2_requests,
+                         txd_cnt_probe::l2_answers));
+    end
     expect_within("CNT[25] L2 MSHRs full", totals[CNT_L2_MSHR_FULL], txd_cnt_probe::l2_full_low,
                   txd_cnt_probe::l2_full_high);
     expect_within("CNT[26] DRAM read tags exhausted", totals[CNT_READ_TAGS_FULL],
@@ -600,12 +637,12 @@ class txd_test_counters;
                         txd_cnt_probe::lost[c], txd_cnt_probe::hot_served[c], txd_cnt_probe::creates[c],
                         txd_cnt_probe::no_issue_s1[c]));
     end
-    tb_note($sformatf("ports: L2 bank reads at most %0d, requests waiting %0d cycles, %0d of them with 16 reads out, misses that waited %0d to %0d cycles",
-                      txd_cnt_probe::l2_peak, txd_cnt_probe::l2_waiting, txd_cnt_probe::l2_waiting_full,
-                      txd_cnt_probe::l2_full_low, txd_cnt_probe::l2_full_high));
-    tb_note($sformatf("ports: DRAM reads outstanding at most %0d, a read offered with all tags out %0d to %0d cycles, an L2 read offered with 120 to 127 out %0d cycles, ARVALID held %0d cycles",
-                      txd_cnt_probe::axi_peak, txd_cnt_probe::axi_exhausted_low, txd_cnt_probe::axi_exhausted_high,
-                      txd_cnt_probe::axi_l2_waiting_120, txd_cnt_probe::axi_ar_held));
+    tb_note($sformatf("ports: L2 bank reads at most %0d, requests waiting %0d bank cycles, %0d of them with 16 reads out, %0d with 16 lines open",
+                      txd_cnt_probe::l2_peak, txd_cnt_probe::l2_waiting, txd_cnt_probe::l2_full_low,
+                      txd_cnt_probe::l2_full_high));
+    tb_note($sformatf("ports: DRAM reads outstanding at most %0d (L2 %0d, context %0d), tags exhausted for certain %0d cycles, possibly %0d",
+                      txd_cnt_probe::axi_peak, txd_cnt_probe::axi_l2_peak, txd_cnt_probe::axi_ctx_peak,
+                      txd_cnt_probe::axi_exhausted_low, txd_cnt_probe::axi_exhausted_high));
     tb_note($sformatf("ports: ring full %0d cycles, %0d of them with a record to write; at the egress AWVALID held %0d, WVALID held %0d, either %0d with a further record waiting",
                       txd_cnt_probe::ring_full_cycles, txd_cnt_probe::ring_full_held, txd_cnt_probe::aw_held,
                       txd_cnt_probe::w_held, txd_cnt_probe::channel_held_offered));
