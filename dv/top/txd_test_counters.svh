@@ -181,6 +181,9 @@ endclass
 
 class txd_test_counters;
 
+  localparam int WALK_DEPTH = 24;
+  localparam int WALKS_PER_SEGMENT = 10;
+
   // Global counter of each cluster counter
   localparam int SUM_OF[NUM_CLUSTER_COUNTERS] = '{CNT_STEPS, CNT_ISSUE_LANES, CNT_L1_MISSES, CNT_CONFLICTS,
                                                 CNT_MSHR_FULL, CNT_HOT_HITS, CNT_NO_WARP, CNT_WINDOW_FETCH};
@@ -195,6 +198,7 @@ class txd_test_counters;
   txd_traffic_gen gen;
   int unsigned segments = 200;
   int unsigned queue_depth = 16;
+  int unsigned old_flows = 384;
   longint unsigned stall_base;
   longint unsigned out_held;
   bit counting;
@@ -332,9 +336,11 @@ class txd_test_counters;
     env.monitor.pkt_stall_pct = 40;
     env.monitor.ev_stall_pct = 40;
     env.monitor.stall_len_max = 64;
+    if (NUM_CLUSTERS == CCNT_MAX_CLUSTERS) latency = 1000;
+    else old_flows = 32;
     if ($value$plusargs("DRAM_LATENCY=%d", value)) latency = value;
     if (env.lookaside) slow_host();
-    queue_depth = 512;
+    queue_depth = 1024;
     env.watchdog_cycles = 200000;
     aims = '{CNT_OUT_HELD, CNT_NO_WARP, CNT_HOT_HITS, CNT_MSHR_FULL, CNT_L1_MISSES};
     cluster_aims = '{CCNT_STEPS, CCNT_L1_MISSES, CCNT_MSHR_FULL, CCNT_NO_WARP, CCNT_HOT_HITS, CCNT_WINDOW_FETCH};
@@ -343,23 +349,26 @@ class txd_test_counters;
     if (NUM_CLUSTERS == CCNT_MAX_CLUSTERS) aims = {aims, CNT_L2_MSHR_FULL, CNT_READ_TAGS_FULL};
 
     bring_up();
-
-    // Slow the DRAM only after the COMMIT, which reads the class maps and hot rows through it
-    env.dram.read_latency = latency;
-    env.dram.read_jitter = 50;
-    tb_note($sformatf("DRAM reads take %0d to %0d cycles, %0d flows, %0d segments with deep walks",
-                      env.dram.read_latency, env.dram.read_latency + env.dram.read_jitter, cfg.num_flows,
-                      segments));
+    if (!gen.plants.exists(0) || gen.plants[0].size() == 0) begin
+      tb_error("the case has no match strings to walk into");
+      env.finish();
+    end
     fork
       report_reads(1000);
     join_none
-    send_deep_traffic();
 
-    // Start new flows while the table reads hold the L2 busy, so that their context reads meet them
-    if (NUM_CLUSTERS == CCNT_MAX_CLUSTERS) begin
-      env.clocks(3000);
-      send_context_burst();
-    end
+    // Walk the first bytes of every match string with fast DRAM. Later walks then find their path
+    // in the L2 and miss mostly at their last step, on a line of their own.
+    env.dram.read_latency = 100;
+    send_warm_up();
+    env.wait_idle("warm-up");
+
+    // Slow the DRAM, then walk from old flows, with new flows between them that read their contexts
+    env.dram.read_latency = latency;
+    env.dram.read_jitter = 50;
+    tb_note($sformatf("DRAM reads take %0d to %0d cycles, %0d segments with deep walks",
+                      env.dram.read_latency, env.dram.read_latency + env.dram.read_jitter, segments));
+    send_deep_traffic();
     env.wait_idle();
     check_at_rest();
   endtask
@@ -378,47 +387,43 @@ class txd_test_counters;
     end
   endtask
 
-  // Short segments of flows not seen before, each of which reads its context from DRAM
-  task send_context_burst();
-    int unsigned first = cfg.num_flows / 2;
-    int unsigned count = cfg.num_flows - first;
-    for (int i = 0; i < count; i++) begin
-      txd_seg seg = new(first + i, 0, 1'b0, 1'b0);
-      seg.fill_random(64);
+  // One segment on each old flow, carrying the first WALK_DEPTH bytes of a match string
+  task send_warm_up();
+    for (int unsigned flow = 0; flow < old_flows; flow++) begin
+      byte text[$] = gen.plants[0][flow % gen.plants[0].size()];
+      txd_seg seg = new(flow, 0, 1'b0, 1'b0);
+      seg.fill_random(8);
+      for (int k = 0; k < WALK_DEPTH && k < text.size(); k++) seg.payload.push_back(text[k]);
+      seg.payload.push_back(byte'($urandom_range(255)));
       env.send(seg);
     end
-    tb_note($sformatf("%0d segments of new flows queued, one context read each", count));
+    tb_note($sformatf("%0d segments queued on the old flows, each walking %0d bytes into a match string",
+                      old_flows, WALK_DEPTH));
   endtask
 
-  // Segments of random bytes that carry the first 8 to 20 bytes of two long match strings back to
-  // back, at a random offset. Every byte of a prefix steps from a state of its own, and the threads
-  // reach their prefixes at different times, so at any time they wait on many different lines. No
-  // segment sets flow_start, so the first one of each flow reads its context from DRAM beside them.
+  // Segments made of short walks: a match string's first 4 to WALK_DEPTH bytes, then a random byte.
+  // The random byte steps from a deep state on a line that no walk has read yet, so many threads
+  // wait on different lines at once. Every other segment opens a new flow, with no flow_start, so
+  // that context reads from DRAM run beside the table reads.
   task send_deep_traffic();
-    bit started[int unsigned];
-    longint unsigned deep_bytes = 0;
-    if (!gen.plants.exists(0) || gen.plants[0].size() == 0) begin
-      tb_error("the case has no match strings to walk into");
-      return;
-    end
+    int unsigned new_flow = old_flows;
+    int unsigned walks = 0;
     for (int i = 0; i < segments; i++) begin
-      int unsigned flow = $urandom_range(cfg.num_flows / 2 - 1);
-      int unsigned offset = $urandom_range(40);
-      txd_seg seg = new(flow, 0, 1'b0, 1'b0);
-      started[flow] = 1'b1;
-      seg.fill_random($urandom_range(96, 88));
-      for (int p = 0; p < 2; p++) begin
+      bit fresh = i % 2 == 1 && new_flow < cfg.num_flows;
+      txd_seg seg = new(fresh ? new_flow++ : $urandom_range(old_flows - 1), 0, 1'b0, 1'b0);
+      seg.fill_random($urandom_range(8));
+      for (int w = 0; w < WALKS_PER_SEGMENT; w++) begin
         byte text[$] = gen.plants[0][$urandom_range(gen.plants[0].size() - 1)];
-        int unsigned prefix = $urandom_range(20, 8);
-        for (int k = 0; k < prefix && k < text.size(); k++) seg.payload[offset+k] = text[k];
-        offset += prefix;
-        deep_bytes += prefix;
+        int unsigned depth = $urandom_range(WALK_DEPTH, 4);
+        for (int k = 0; k < depth && k < text.size(); k++) seg.payload.push_back(text[k]);
+        seg.payload.push_back(byte'($urandom_range(255)));
+        walks++;
       end
       while (env.queued() >= queue_depth) env.clocks(8);
       env.send(seg);
     end
-    tb_note($sformatf("%0d segments queued on %0d flows, %0d bytes inside match-string prefixes", segments,
-                      started.num(), deep_bytes));
+    tb_note($sformatf("%0d segments queued with %0d short walks, %0d of them on new flows", segments, walks,
+                      new_flow - old_flows));
   endtask
 
   task read_all();
