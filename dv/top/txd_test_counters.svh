@@ -401,29 +401,74 @@ class txd_test_counters;
                       old_flows, WALK_DEPTH));
   endtask
 
-  // Segments made of short walks: a match string's first 4 to WALK_DEPTH bytes, then a random byte.
-  // The random byte steps from a deep state on a line that no walk has read yet, so many threads
-  // wait on different lines at once. Every other segment opens a new flow, with no flow_start, so
-  // that context reads from DRAM run beside the table reads.
+  // Sort the match strings by the group whose table they walk deep in: there, every byte of the
+  // first WALK_DEPTH steps to a state that is neither the start state nor one seen before
+  function void sort_plants(output int unsigned by_group[2][$]);
+    foreach (gen.plants[0][p]) begin
+      for (int g = 0; g < 2; g++) begin
+        state_t state = env.ref_model.desc[0][g].start_state;
+        bit seen[state_t];
+        bit deep = 1'b1;
+        for (int k = 0; k < WALK_DEPTH && k < gen.plants[0][p].size(); k++) begin
+          state = env.ref_model.next_state(1'b0, group_t'(g), state, gen.plants[0][p][k]);
+          if (state == env.ref_model.desc[0][g].start_state || seen.exists(state)) deep = 1'b0;
+          seen[state] = 1'b1;
+        end
+        if (deep) by_group[g].push_back(p);
+      end
+    end
+  endfunction
+
+  // Segments made of short walks: a match string's first 4 to WALK_DEPTH bytes, then a byte whose
+  // step reads a line that no walk has read yet. The walks alternate between the two groups, so the
+  // threads of both groups wait on different lines at once and the L1s of every cluster fill up.
+  // Every other segment opens a new flow, with no flow_start, so that context reads from DRAM run
+  // beside the table reads.
   task send_deep_traffic();
+    int unsigned by_group[2][$];
+    bit read_before[longint];
     int unsigned new_flow = old_flows;
     int unsigned walks = 0;
+    int unsigned fresh_ends = 0;
+    sort_plants(by_group);
+    tb_note($sformatf("match strings that walk deep: %0d in group 0, %0d in group 1", by_group[0].size(),
+                      by_group[1].size()));
+    if (by_group[0].size() == 0 || by_group[1].size() == 0) begin
+      tb_error("a group has no match string to walk into");
+      return;
+    end
     for (int i = 0; i < segments; i++) begin
       bit fresh = i % 2 == 1 && new_flow < cfg.num_flows;
       txd_seg seg = new(fresh ? new_flow++ : $urandom_range(old_flows - 1), 0, 1'b0, 1'b0);
       seg.fill_random($urandom_range(8));
       for (int w = 0; w < WALKS_PER_SEGMENT; w++) begin
-        byte text[$] = gen.plants[0][$urandom_range(gen.plants[0].size() - 1)];
+        int g = (i + w) % 2;
+        int unsigned p = by_group[g][$urandom_range(by_group[g].size() - 1)];
         int unsigned depth = $urandom_range(WALK_DEPTH, 4);
-        for (int k = 0; k < depth && k < text.size(); k++) seg.payload.push_back(text[k]);
-        seg.payload.push_back(byte'($urandom_range(255)));
+        state_t state = env.ref_model.desc[0][g].start_state;
+        logic [7:0] value;
+        longint line;
+        for (int k = 0; k < depth && k < gen.plants[0][p].size(); k++) begin
+          seg.payload.push_back(gen.plants[0][p][k]);
+          state = env.ref_model.next_state(1'b0, group_t'(g), state, gen.plants[0][p][k]);
+        end
+
+        // Pick the last byte so that its step reads a line of its own, if one is left
+        for (int attempt = 0; attempt < 16; attempt++) begin
+          value = 8'($urandom_range(255));
+          line = longint'(env.ref_model.entry_address(1'b0, group_t'(g), state, value) >> LINE_OFFSET_W);
+          if (!read_before.exists(line)) break;
+        end
+        if (!read_before.exists(line)) fresh_ends++;
+        read_before[line] = 1'b1;
+        seg.payload.push_back(value);
         walks++;
       end
       while (env.queued() >= queue_depth) env.clocks(8);
       env.send(seg);
     end
-    tb_note($sformatf("%0d segments queued with %0d short walks, %0d of them on new flows", segments, walks,
-                      new_flow - old_flows));
+    tb_note($sformatf("%0d segments queued with %0d short walks, %0d of them ending on a line of their own, %0d segments on new flows",
+                      segments, walks, fresh_ends, new_flow - old_flows));
   endtask
 
   task read_all();
