@@ -22,16 +22,22 @@ class txd_cnt_probe;
 
   static longint unsigned l2_cycles;
   static longint unsigned l2_waiting;
-  static longint unsigned l2_waiting_full;
   static longint unsigned l2_full_low;
   static longint unsigned l2_full_high;
+  static longint unsigned l2_requests;
+  static longint unsigned l2_answers;
   static int unsigned l2_peak;
   static longint unsigned axi_cycles;
   static longint unsigned axi_exhausted_low;
   static longint unsigned axi_exhausted_high;
-  static longint unsigned axi_l2_waiting_120;
-  static longint unsigned axi_ar_held;
+  static int unsigned axi_l2_now;
+  static int unsigned axi_ctx_now;
+  static int unsigned axi_l2_peak;
+  static int unsigned axi_ctx_peak;
   static int unsigned axi_peak;
+  static int unsigned axi_l2_recent;
+  static int unsigned axi_ctx_recent;
+  static int unsigned axi_recent;
   static longint unsigned egress_cycles;
   static longint unsigned egress_held;
   static longint unsigned ring_full_held;
@@ -64,16 +70,22 @@ class txd_cnt_probe;
     thread_cluster.delete();
     l2_cycles = 0;
     l2_waiting = 0;
-    l2_waiting_full = 0;
     l2_full_low = 0;
     l2_full_high = 0;
+    l2_requests = 0;
+    l2_answers = 0;
     l2_peak = 0;
     axi_cycles = 0;
     axi_exhausted_low = 0;
     axi_exhausted_high = 0;
-    axi_l2_waiting_120 = 0;
-    axi_ar_held = 0;
+    axi_l2_now = 0;
+    axi_ctx_now = 0;
+    axi_l2_peak = 0;
+    axi_ctx_peak = 0;
     axi_peak = 0;
+    axi_l2_recent = 0;
+    axi_ctx_recent = 0;
+    axi_recent = 0;
     egress_cycles = 0;
     egress_held = 0;
     ring_full_held = 0;
@@ -125,30 +137,34 @@ class txd_cnt_probe;
     issued_now[cluster] = 0;
   endfunction
 
-  static function void l2_cycle(int unsigned in_use, bit waiting);
+  // CNT[25] counts a waiting request for certain in a cycle in which the bank's DRAM port shows 16
+  // line reads in flight or offered. It can count one at most in a cycle in which the bank has 16
+  // lines asked for and not yet answered, because an MSHR is held only for such a line.
+  static function void l2_cycle(int unsigned in_use, int unsigned may_use, bit waiting);
     l2_cycles++;
     if (in_use > l2_peak) l2_peak = in_use;
     if (waiting) l2_waiting++;
-    if (waiting && in_use >= L2_MSHRS) l2_waiting_full++;
+    if (waiting && in_use >= L2_MSHRS) l2_full_low++;
+    if (waiting && may_use >= L2_MSHRS) l2_full_high++;
     if (in_use > L2_MSHRS) tb_error($sformatf("an L2 bank holds %0d line reads, above its %0d MSHRs", in_use, L2_MSHRS));
   endfunction
 
-  // A request that waited and then allocated an MSHR: each cycle of its wait had a miss to allocate,
-  // and the cycles in which the bank's port showed all MSHRs in use count for certain
-  static function void l2_allocated(longint unsigned waited, longint unsigned waited_full);
-    l2_full_high += waited;
-    l2_full_low += waited_full;
-  endfunction
-
-  // All tags in use for certain when 128 reads are out, and possibly when the port shows
-  // two fewer, because a tag may be taken before ARVALID and freed after the read data
-  static function void axi_cycle(int unsigned outstanding, bit l2_wish, bit ctx_wish, bit ar_held);
+  // CNT[26] counts a cycle for certain when a read is offered and the reads on the AXI port fill
+  // the tags it may use, and at most when a read is offered or taken and not yet issued while the
+  // reads taken and not yet handed back could fill them
+  static function void axi_cycle(int unsigned l2_reads, int unsigned ctx_reads, bit exhausted, bit may_be_exhausted);
     axi_cycles++;
-    if (outstanding > axi_peak) axi_peak = outstanding;
-    if (outstanding >= AXI_READ_TAGS && (l2_wish || ctx_wish)) axi_exhausted_low++;
-    if (outstanding + 2 >= AXI_READ_TAGS && (l2_wish || ctx_wish || ar_held)) axi_exhausted_high++;
-    if (outstanding >= AXI_READ_TAGS - AXI_CTX_TAGS && outstanding < AXI_READ_TAGS && l2_wish) axi_l2_waiting_120++;
-    if (ar_held) axi_ar_held++;
+    axi_l2_now = l2_reads;
+    axi_ctx_now = ctx_reads;
+    if (l2_reads > axi_l2_peak) axi_l2_peak = l2_reads;
+    if (ctx_reads > axi_ctx_peak) axi_ctx_peak = ctx_reads;
+    if (l2_reads + ctx_reads > axi_peak) axi_peak = l2_reads + ctx_reads;
+    if (l2_reads > axi_l2_recent) axi_l2_recent = l2_reads;
+    if (ctx_reads > axi_ctx_recent) axi_ctx_recent = ctx_reads;
+    if (l2_reads + ctx_reads > axi_recent) axi_recent = l2_reads + ctx_reads;
+    if (exhausted) axi_exhausted_low++;
+    if (may_be_exhausted) axi_exhausted_high++;
+    if (exhausted && !may_be_exhausted) tb_error("a read tag count that is certain exceeds the one that is possible");
   endfunction
 
   static function void egress_cycle(bit has_record, bit ring_full, bit aw_stall, bit w_stall);
@@ -165,6 +181,9 @@ endclass
 
 class txd_test_counters;
 
+  localparam int WALK_DEPTH = 24;
+  localparam int WALKS_PER_SEGMENT = 10;
+
   // Global counter of each cluster counter
   localparam int SUM_OF[NUM_CLUSTER_COUNTERS] = '{CNT_STEPS, CNT_ISSUE_LANES, CNT_L1_MISSES, CNT_CONFLICTS,
                                                 CNT_MSHR_FULL, CNT_HOT_HITS, CNT_NO_WARP, CNT_WINDOW_FETCH};
@@ -179,6 +198,7 @@ class txd_test_counters;
   txd_traffic_gen gen;
   int unsigned segments = 200;
   int unsigned queue_depth = 16;
+  int unsigned old_flows = 384;
   longint unsigned stall_base;
   longint unsigned out_held;
   bit counting;
@@ -316,9 +336,11 @@ class txd_test_counters;
     env.monitor.pkt_stall_pct = 40;
     env.monitor.ev_stall_pct = 40;
     env.monitor.stall_len_max = 64;
+    if (NUM_CLUSTERS == CCNT_MAX_CLUSTERS) latency = 1000;
+    else old_flows = 32;
     if ($value$plusargs("DRAM_LATENCY=%d", value)) latency = value;
     if (env.lookaside) slow_host();
-    queue_depth = 512;
+    queue_depth = 1024;
     env.watchdog_cycles = 200000;
     aims = '{CNT_OUT_HELD, CNT_NO_WARP, CNT_HOT_HITS, CNT_MSHR_FULL, CNT_L1_MISSES};
     cluster_aims = '{CCNT_STEPS, CCNT_L1_MISSES, CCNT_MSHR_FULL, CCNT_NO_WARP, CCNT_HOT_HITS, CCNT_WINDOW_FETCH};
@@ -327,65 +349,126 @@ class txd_test_counters;
     if (NUM_CLUSTERS == CCNT_MAX_CLUSTERS) aims = {aims, CNT_L2_MSHR_FULL, CNT_READ_TAGS_FULL};
 
     bring_up();
+    if (!gen.plants.exists(0) || gen.plants[0].size() == 0) begin
+      tb_error("the case has no match strings to walk into");
+      env.finish();
+    end
+    fork
+      report_reads(1000);
+    join_none
 
-    // Slow the DRAM only after the COMMIT, which reads the class maps and hot rows through it
+    // Walk the first bytes of every match string with fast DRAM. Later walks then find their path
+    // in the L2 and miss mostly at their last step, on a line of their own.
+    env.dram.read_latency = 100;
+    send_warm_up();
+    env.wait_idle("warm-up");
+
+    // Slow the DRAM, then walk from old flows, with new flows between them that read their contexts
     env.dram.read_latency = latency;
     env.dram.read_jitter = 50;
-    tb_note($sformatf("DRAM reads take %0d to %0d cycles, %0d flows, %0d segments with deep walks",
-                      env.dram.read_latency, env.dram.read_latency + env.dram.read_jitter, cfg.num_flows,
-                      segments));
+    tb_note($sformatf("DRAM reads take %0d to %0d cycles, %0d segments with deep walks",
+                      env.dram.read_latency, env.dram.read_latency + env.dram.read_jitter, segments));
     send_deep_traffic();
-
-    // Start new flows while the table reads hold the L2 busy, so that their context reads meet them
-    if (NUM_CLUSTERS == CCNT_MAX_CLUSTERS) begin
-      env.clocks(3000);
-      send_context_burst();
-    end
     env.wait_idle();
     check_at_rest();
   endtask
 
-  // Short segments of flows not seen before, each of which reads its context from DRAM
-  task send_context_burst();
-    int unsigned first = cfg.num_flows / 2;
-    int unsigned count = cfg.num_flows - first;
-    for (int i = 0; i < count; i++) begin
-      txd_seg seg = new(first + i, 0, 1'b0, 1'b0);
-      seg.fill_random(64);
-      env.send(seg);
+  // Report the DRAM reads in flight while the stall traffic runs
+  task report_reads(int unsigned interval);
+    while (counting) begin
+      env.clocks(interval);
+      tb_note($sformatf("DRAM reads in the last %0d cycles: at most %0d (L2 %0d, context %0d); tags exhausted so far for certain %0d cycles, possibly %0d; L2 waits with 16 reads out %0d",
+                        interval, txd_cnt_probe::axi_recent, txd_cnt_probe::axi_l2_recent,
+                        txd_cnt_probe::axi_ctx_recent, txd_cnt_probe::axi_exhausted_low,
+                        txd_cnt_probe::axi_exhausted_high, txd_cnt_probe::l2_full_low));
+      txd_cnt_probe::axi_recent = 0;
+      txd_cnt_probe::axi_l2_recent = 0;
+      txd_cnt_probe::axi_ctx_recent = 0;
     end
-    tb_note($sformatf("%0d segments of new flows queued, one context read each", count));
   endtask
 
-  // Segments of random bytes that carry the first 8 to 20 bytes of two long match strings back to
-  // back, at a random offset. Every byte of a prefix steps from a state of its own, and the threads
-  // reach their prefixes at different times, so at any time they wait on many different lines. No
-  // segment sets flow_start, so the first one of each flow reads its context from DRAM beside them.
+  // One segment on each old flow, carrying the first WALK_DEPTH bytes of a match string
+  task send_warm_up();
+    for (int unsigned flow = 0; flow < old_flows; flow++) begin
+      byte text[$] = gen.plants[0][flow % gen.plants[0].size()];
+      txd_seg seg = new(flow, 0, 1'b0, 1'b0);
+      seg.fill_random(8);
+      for (int k = 0; k < WALK_DEPTH && k < text.size(); k++) seg.payload.push_back(text[k]);
+      seg.payload.push_back(byte'($urandom_range(255)));
+      env.send(seg);
+    end
+    tb_note($sformatf("%0d segments queued on the old flows, each walking %0d bytes into a match string",
+                      old_flows, WALK_DEPTH));
+  endtask
+
+  // Sort the match strings by the group whose table they walk deep in: there, every byte of the
+  // first WALK_DEPTH steps to a state that is neither the start state nor one seen before
+  function void sort_plants(output int unsigned by_group[2][$]);
+    foreach (gen.plants[0][p]) begin
+      for (int g = 0; g < 2; g++) begin
+        state_t state = env.ref_model.desc[0][g].start_state;
+        bit seen[state_t];
+        bit deep = 1'b1;
+        for (int k = 0; k < WALK_DEPTH && k < gen.plants[0][p].size(); k++) begin
+          state = env.ref_model.next_state(1'b0, group_t'(g), state, gen.plants[0][p][k]);
+          if (state == env.ref_model.desc[0][g].start_state || seen.exists(state)) deep = 1'b0;
+          seen[state] = 1'b1;
+        end
+        if (deep) by_group[g].push_back(p);
+      end
+    end
+  endfunction
+
+  // Segments made of short walks: a match string's first 4 to WALK_DEPTH bytes, then a byte whose
+  // step reads a line that no walk has read yet. The walks alternate between the two groups, so the
+  // threads of both groups wait on different lines at once and the L1s of every cluster fill up.
+  // Every other segment opens a new flow, with no flow_start, so that context reads from DRAM run
+  // beside the table reads.
   task send_deep_traffic();
-    bit started[int unsigned];
-    longint unsigned deep_bytes = 0;
-    if (!gen.plants.exists(0) || gen.plants[0].size() == 0) begin
-      tb_error("the case has no match strings to walk into");
+    int unsigned by_group[2][$];
+    bit read_before[longint];
+    int unsigned new_flow = old_flows;
+    int unsigned walks = 0;
+    int unsigned fresh_ends = 0;
+    sort_plants(by_group);
+    tb_note($sformatf("match strings that walk deep: %0d in group 0, %0d in group 1", by_group[0].size(),
+                      by_group[1].size()));
+    if (by_group[0].size() == 0 || by_group[1].size() == 0) begin
+      tb_error("a group has no match string to walk into");
       return;
     end
     for (int i = 0; i < segments; i++) begin
-      int unsigned flow = $urandom_range(cfg.num_flows / 2 - 1);
-      int unsigned offset = $urandom_range(40);
-      txd_seg seg = new(flow, 0, 1'b0, 1'b0);
-      started[flow] = 1'b1;
-      seg.fill_random($urandom_range(96, 88));
-      for (int p = 0; p < 2; p++) begin
-        byte text[$] = gen.plants[0][$urandom_range(gen.plants[0].size() - 1)];
-        int unsigned prefix = $urandom_range(20, 8);
-        for (int k = 0; k < prefix && k < text.size(); k++) seg.payload[offset+k] = text[k];
-        offset += prefix;
-        deep_bytes += prefix;
+      bit fresh = i % 2 == 1 && new_flow < cfg.num_flows;
+      txd_seg seg = new(fresh ? new_flow++ : $urandom_range(old_flows - 1), 0, 1'b0, 1'b0);
+      seg.fill_random($urandom_range(8));
+      for (int w = 0; w < WALKS_PER_SEGMENT; w++) begin
+        int g = (i + w) % 2;
+        int unsigned p = by_group[g][$urandom_range(by_group[g].size() - 1)];
+        int unsigned depth = $urandom_range(WALK_DEPTH, 4);
+        state_t state = env.ref_model.desc[0][g].start_state;
+        logic [7:0] value;
+        longint line;
+        for (int k = 0; k < depth && k < gen.plants[0][p].size(); k++) begin
+          seg.payload.push_back(gen.plants[0][p][k]);
+          state = env.ref_model.next_state(1'b0, group_t'(g), state, gen.plants[0][p][k]);
+        end
+
+        // Pick the last byte so that its step reads a line of its own, if one is left
+        for (int attempt = 0; attempt < 16; attempt++) begin
+          value = 8'($urandom_range(255));
+          line = longint'(env.ref_model.entry_address(1'b0, group_t'(g), state, value) >> LINE_OFFSET_W);
+          if (!read_before.exists(line)) break;
+        end
+        if (!read_before.exists(line)) fresh_ends++;
+        read_before[line] = 1'b1;
+        seg.payload.push_back(value);
+        walks++;
       end
       while (env.queued() >= queue_depth) env.clocks(8);
       env.send(seg);
     end
-    tb_note($sformatf("%0d segments queued on %0d flows, %0d bytes inside match-string prefixes", segments,
-                      started.num(), deep_bytes));
+    tb_note($sformatf("%0d segments queued with %0d short walks, %0d of them ending on a line of their own, %0d segments on new flows",
+                      segments, walks, fresh_ends, new_flow - old_flows));
   endtask
 
   task read_all();
@@ -448,7 +531,11 @@ class txd_test_counters;
       check_cluster_ports(c);
     end
 
-    // Stall counters of the shared units
+    // Stall counters of the shared units, between the bounds that their monitors took from the ports
+    if (txd_cnt_probe::l2_requests != txd_cnt_probe::l2_answers) begin
+      tb_error($sformatf("the L2 banks took %0d requests and answered %0d", txd_cnt_probe::l2_requests,
+                         txd_cnt_probe::l2_answers));
+    end
     expect_within("CNT[25] L2 MSHRs full", totals[CNT_L2_MSHR_FULL], txd_cnt_probe::l2_full_low,
                   txd_cnt_probe::l2_full_high);
     expect_within("CNT[26] DRAM read tags exhausted", totals[CNT_READ_TAGS_FULL],
@@ -600,12 +687,12 @@ class txd_test_counters;
                         txd_cnt_probe::lost[c], txd_cnt_probe::hot_served[c], txd_cnt_probe::creates[c],
                         txd_cnt_probe::no_issue_s1[c]));
     end
-    tb_note($sformatf("ports: L2 bank reads at most %0d, requests waiting %0d cycles, %0d of them with 16 reads out, misses that waited %0d to %0d cycles",
-                      txd_cnt_probe::l2_peak, txd_cnt_probe::l2_waiting, txd_cnt_probe::l2_waiting_full,
-                      txd_cnt_probe::l2_full_low, txd_cnt_probe::l2_full_high));
-    tb_note($sformatf("ports: DRAM reads outstanding at most %0d, a read offered with all tags out %0d to %0d cycles, an L2 read offered with 120 to 127 out %0d cycles, ARVALID held %0d cycles",
-                      txd_cnt_probe::axi_peak, txd_cnt_probe::axi_exhausted_low, txd_cnt_probe::axi_exhausted_high,
-                      txd_cnt_probe::axi_l2_waiting_120, txd_cnt_probe::axi_ar_held));
+    tb_note($sformatf("ports: L2 bank reads at most %0d, requests waiting %0d bank cycles, %0d of them with 16 reads out, %0d with 16 lines open",
+                      txd_cnt_probe::l2_peak, txd_cnt_probe::l2_waiting, txd_cnt_probe::l2_full_low,
+                      txd_cnt_probe::l2_full_high));
+    tb_note($sformatf("ports: DRAM reads outstanding at most %0d (L2 %0d, context %0d), tags exhausted for certain %0d cycles, possibly %0d",
+                      txd_cnt_probe::axi_peak, txd_cnt_probe::axi_l2_peak, txd_cnt_probe::axi_ctx_peak,
+                      txd_cnt_probe::axi_exhausted_low, txd_cnt_probe::axi_exhausted_high));
     tb_note($sformatf("ports: ring full %0d cycles, %0d of them with a record to write; at the egress AWVALID held %0d, WVALID held %0d, either %0d with a further record waiting",
                       txd_cnt_probe::ring_full_cycles, txd_cnt_probe::ring_full_held, txd_cnt_probe::aw_held,
                       txd_cnt_probe::w_held, txd_cnt_probe::channel_held_offered));
