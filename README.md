@@ -69,7 +69,7 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab`,
 | `make formal` | Every SymbiYosys proof and cover, outside CI |
 | `make mutants` | Every planted fault of the mutant table, outside CI |
 
-On eight cores `.ci/run` took about 34 minutes, of which the 188 tests take about 25. The unit tests and most top-level tests use one cluster of 32 lanes. The target tests, `top_progress` and the synthesis use the full size. The simulator, synthesis tool and their versions are described in `tools/README.rst`.
+The unit tests and most top-level tests use one cluster of 32 lanes. The target tests, `top_progress`, `la_progress`, `top_counters_stall` and the synthesis use the full size. The simulator, synthesis tool and their versions are described in `tools/README.rst`.
 
 ## Results
 
@@ -80,9 +80,12 @@ Each figure was measured by the make target named beside it.
 | Throughput, 32K-state groups, 200-cycle DRAM | 9.97 useful steps per cycle (15.9 Gb/s) | 62.5 steps per cycle | full size | `make test ONLY=top_throughput_full TEST_TIMEOUT=3600` |
 | Lane utilization, regex tables that fit in L1 | 61.6% of issue slots useful (78.8 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=3600` |
 | The same with 8 groups mixed | 61.0% | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=3600` |
+| Throughput on the lookaside top, 200-cycle host memory | 10.22 useful steps per cycle (16.3 Gb/s) | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=3600` |
+| Lane utilization on the lookaside top | 57.4%, and 57.4% with 8 groups mixed | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=3600` |
 | Lane utilization, the same tables fed to one cluster | 79.0% useful | 70% | 1 cluster | `make test ONLY=cluster_hot_util` |
 | The same with 8 groups, and with both slots | 78.7%, 79.6% | 70% | 1 cluster | `make test ONLY="cluster_hot_groups8 cluster_hot_two_slots"` |
 | Longest wait of a ready thread for issue, random backpressure | 2 cycles (mean 1.0) | 4,096 cycles | full size | `make test ONLY=top_progress` |
+| The same on the lookaside top, slow host and a full completion ring | 2 cycles (mean 1.0) | 4,096 cycles | full size | `make test ONLY=la_progress` |
 | Warp slot loop, S0 to next S0 without a switch-out | 6 cycles at least | 6 cycles | 1 cluster | `make test ONLY=cluster_same_line` |
 | Thread creation per cycle with work, context manager | 1.25 (two clusters), 1.22 (four) | 1 | unit | `make test ONLY="fcm_ctx_rate fcm_ctx_rate_four"` |
 | Match unit intake per offered cycle | 1.000, and 1.005 with every flow in one bank | 1 | unit | `make test ONLY="match_intake_rate match_one_bank"` |
@@ -98,8 +101,9 @@ Each figure was measured by the make target named beside it.
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
-- Throughput is missed at full size (`top_throughput_full`, 9.97 of 62.5 useful steps per cycle, measured on two builds). With 32K-state groups, 28 to 31 of the 32 MSHRs of each cluster stay busy at about 110 cycles per fill, the traffic needs about 0.02 DRAM line reads per step (about 82 bytes per cycle at the target, twice the 41 bytes per cycle budget), and finished threads then wait for their flow's other group while the payload buffer fills. More misses in flight per cluster, a shorter L2 path and a decision on the traffic's miss profile are open.
-- Lane utilization is missed at full size (`top_utilization_full` 61.6%, `top_utilization_mix_full` 61.0%, measured on two builds). The payload buffer stays full (468 of 512 KiB) with the input held 36% of the time, about 780 threads are resident and the warps average about 20 lanes over eight slots, so each thread steps every 8.4 cycles instead of 6. One cluster fed directly reaches 79%.
+- Throughput is missed at full size (`top_throughput_full`, 9.97 of 62.5 useful steps per cycle, measured on two builds, and `la_throughput_full`, 10.22, on the lookaside top). With 32K-state groups, 28 to 31 of the 32 MSHRs of each cluster stay busy at about 110 cycles per fill, the traffic needs about 0.02 DRAM line reads per step (about 82 bytes per cycle at the target, twice the 41 bytes per cycle budget), and finished threads then wait for their flow's other group while the payload buffer fills. More misses in flight per cluster, a shorter L2 path and a decision on the traffic's miss profile are open.
+- Lane utilization is missed at full size (`top_utilization_full` 61.6%, `top_utilization_mix_full` 61.0%, measured on two builds, and 57.4% for both on the lookaside top, where the payload arrives at 39.0 bytes per cycle and fills 83% of the payload buffer on average). The payload buffer stays full (468 of 512 KiB) with the input held 36% of the time, about 780 threads are resident and the warps average about 20 lanes over eight slots, so each thread steps every 8.4 cycles instead of 6. One cluster fed directly reaches 79%.
+- In `la_throughput_full` no segment record was written from about cycle 26,000 to 87,000 while scanning went on, with the payload buffer full. No rule of the specification bounds that latency, and its cause has not been analysed.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, where 70% is out of reach, so they report figures but claim nothing.
 - Coverage misses its target (`make coverage`, listed as a known failure): most top-level and cluster runs fail in Verilator on `$past` and `$stable` checks inside generate loops (`a_rd_resp_stable`, `a_result_latency`, `a_req_stable`) that pass in the simulator, so the figure of 94.6% of lines and 89.6% of branches covers the passing unit runs and `top_smoke` only, and no cover point was reached in a passing run. The lookaside runs were not measured, the transition pipeline testbench does not elaborate in Verilator, and the coverage list does not yet fit its 8 minutes of CI.
 - The MSHR and scheduler proofs take 6 to 10 minutes each, so they run in `make formal` only and CI runs only their covers. The L2 bank and match merge proofs are bounded, to 24 and 11 cycles after reset (16 and 10 in CI).
