@@ -91,7 +91,7 @@ Each figure was measured by the make target named beside it.
 | Match unit intake per offered cycle | 1.000, and 1.005 with every flow in one bank | 1 | unit | `make test ONLY="match_intake_rate match_one_bank"` |
 | Lookaside payload into the ingress, 200-cycle host memory | 36.1 bytes per cycle | 31.25 | unit | `make test ONLY=dma_rate` |
 | Line and branch coverage of `rtl/`, passing runs only (unit tests and `top_smoke`) | 94.6% of lines, 89.6% of branches, 0 of 9 cover points | 90%, every cover point | 1 cluster and unit builds | `make coverage` |
-| Synthesis of the whole inline top, slow corner | worst setup slack -53 ps by the layout estimate; 3.25 mm2 (1.58 mm2 of it in 6,388 macros), 11.6 M cells, 2.79 M flops | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
+| Synthesis of the whole inline top, slow corner | worst setup slack -55 ps by the layout estimate; 3.26 mm2 (1.58 mm2 of it in 6,388 macros), 11.7 M cells, 2.81 M flops, 18 minutes on 4 threads, 12 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
 | Synthesis of one cluster alone, flat, slow corner | worst setup slack +72 ps by the layout estimate; 0.50 mm2, 2.64 M cells | 2,500 ps clock | one cluster, full size | `make synth-unit-txd_cluster` |
 | Synthesis of one cluster, with the operand collector and the transition pipeline kept whole as in `make synth`, slow corner | worst setup slack +20 ps by the layout estimate of the whole cluster; -16.5 ps on the operand collector's own border; 0.50 mm2, 2.63 M cells, 648,000 flops | 2,500 ps clock | one cluster, full size | `make synth-txd_cluster FLIST_txd_cluster=rtl/txd_inline.f SYNTH_UNITS="txd_opcoll txd_xpipe"` |
 
@@ -107,7 +107,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, where 70% is out of reach, so they report figures but claim nothing.
 - Coverage misses its target (`make coverage`, listed as a known failure): most top-level and cluster runs fail in Verilator on `$past` and `$stable` checks inside generate loops (`a_rd_resp_stable`, `a_result_latency`, `a_req_stable`) that pass in the simulator, so the figure of 94.6% of lines and 89.6% of branches covers the passing unit runs and `top_smoke` only, and no cover point was reached in a passing run. The lookaside runs were not measured, the transition pipeline testbench does not elaborate in Verilator, and the coverage list does not yet fit its 8 minutes of CI.
 - The MSHR and scheduler proofs take 6 to 10 minutes each, so they run in `make formal` only and CI runs only their covers. The L2 bank and match merge proofs are bounded, to 24 and 11 cycles after reset (16 and 10 in CI).
-- `make synth` missed the 2,500 ps clock by 53 ps in the layout estimate of the whole inline top, and it has not been rerun since its worst paths were changed. The operand collector now reads the window-fetch candidate's pages (53 ps short) as the lane queue loads the candidate, it reads a wake's operands as the waiter moves into its wake register, and the MSHR takes the L2 line (4 ps short) into a flop without an enable. After these changes one cluster meets the clock by 72 ps when it is synthesized flat, and by 20 ps in the timing of the whole cluster when the same units are kept whole, where it had missed by 32 ps (on a wake's entry into the operand collector, 61 ps short at its border). Each unit that is built once is also timed against its own border. There the operand collector still misses by 13 to 16.5 ps on the flops behind its fetch and wake ports, and the transition pipeline's result port (20 ps short) and the collector's carry to the write-back (0.1 ps short) were not changed. Only `make synth` times these borders as the whole inline top sets them, and paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
+- `make synth` misses the 2,500 ps clock by 55 ps in the layout estimate of the whole inline top, after three runs. The first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster. The second missed by 53 ps on the lane queue's fetch candidate into the operand collector; the collector now takes the candidate's pages and offset as the lane queue loads it, reads a wake's operands as the waiter enters its wake register, and the MSHR takes the L2 line into a flop without an enable, so those paths now miss by 9 to 15 ps at the collector's border. The worst paths are now one-level border paths of the hot-row table: the transition pipeline's hot address registers into `o_hot_addr` (-55 ps) and the table's served flags into the pipeline (-32 to -39 ps), then the pipeline's result port (-24 ps). Each drives all 64 banks or all 32 lanes, so they need a register per bank group or the register on the far side of the border. Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
 - The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 629,000 flops, and the whole block 2.79 million.
 - There is no `make pnr` yet.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
