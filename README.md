@@ -108,7 +108,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - Coverage misses its target (`make coverage`, listed as a known failure): most top-level and cluster runs fail in Verilator on `$past` and `$stable` checks inside generate loops (`a_rd_resp_stable`, `a_result_latency`, `a_req_stable`) that pass in the simulator, so the figure of 94.6% of lines and 89.6% of branches covers the passing unit runs and `top_smoke` only, and no cover point was reached in a passing run. The lookaside runs were not measured, the transition pipeline testbench does not elaborate in Verilator, and the coverage list does not yet fit its 8 minutes of CI.
 - The MSHR and scheduler proofs take 6 to 10 minutes each, so they run in `make formal` only and CI runs only their covers. The L2 bank and match merge proofs are bounded, to 24 and 11 cycles after reset (16 and 10 in CI).
 - `make synth` misses the 2,500 ps clock by 55 ps in the layout estimate of the whole inline top, after three runs. The first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster. The second missed by 53 ps on the lane queue's fetch candidate into the operand collector; the collector now takes the candidate's pages and offset as the lane queue loads it, reads a wake's operands as the waiter enters its wake register, and the MSHR takes the L2 line into a flop without an enable, so those paths now miss by 9 to 15 ps at the collector's border. The worst paths are now one-level border paths of the hot-row table: the transition pipeline's hot address registers into `o_hot_addr` (-55 ps) and the table's served flags into the pipeline (-32 to -39 ps), then the pipeline's result port (-24 ps). Each drives all 64 banks or all 32 lanes, so they need a register per bank group or the register on the far side of the border. Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
-- The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 629,000 flops, and the whole block 2.79 million.
+- The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 631,000 flops, and the whole block 2.81 million.
 - There is no `make pnr` yet.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
