@@ -146,14 +146,24 @@ def read_waivers(path):
     return waivers
 
 
+def past_first_iteration(path):
+    """True when an assertion sits in a generate iteration other than the first of its module"""
+    scopes = path.split(".")[:-1]
+    indices = []
+    while scopes and re.fullmatch(r"g_\w+\[\d+\]", scopes[-1]):
+        indices.append(int(scopes.pop()[:-1].rsplit("[", 1)[1]))
+    return any(indices)
+
+
 def coverage_verdict(returncode, log_path, waivers, waived):
     """The test runner's verdict, after failures of waived assertions are set aside"""
     with open(log_path, errors="replace") as f:
         lines = [line.strip() for line in f][1:]
     for line in lines:
-        match = re.search(r"Assertion failed in \S*\.(\w+):", line)
-        if match and match.group(1) in waivers:
-            waived[match.group(1)] = waived.get(match.group(1), 0) + 1
+        # Waive a listed assertion only past the first iteration, whose $past Verilator samples right
+        match = re.search(r"Assertion failed in (\S*\.(\w+)):", line)
+        if match and match.group(2) in waivers and past_first_iteration(match.group(1)):
+            waived[match.group(2)] = waived.get(match.group(2), 0) + 1
         elif "%Error" in line:
             return line
     return run_tests.verdict(returncode, log_path)
