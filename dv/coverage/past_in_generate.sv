@@ -91,4 +91,23 @@ module past_in_generate;
     else $error("past_in_generate: counter %0d is %0d, expected %0d", i, count, count_d + COUNT_W'(step_d));
   end
 
+  // Check again in reverse order, with nets of the same names
+  for (genvar i = 0; i < COUNTERS; i++) begin : g_again
+    logic [COUNT_W-1:0] count;
+    logic [STEP_W-1:0]  step;
+    assign count = count_r[COUNTERS-1-i];
+    assign step  = step_r[COUNTERS-1-i];
+
+    a_count_step_again :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> count == $past(
+        count
+    ) + COUNT_W'($past(
+        step
+    )))
+    else $error("past_in_generate: counter %0d is %0d, expected %0d", COUNTERS - 1 - i, count,
+                g_check[COUNTERS-1-i].count_d + COUNT_W'(g_check[COUNTERS-1-i].step_d));
+  end
+
 endmodule
