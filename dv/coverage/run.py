@@ -133,6 +133,7 @@ def build(key, jobs, cflags):
 
 
 def read_waivers(path):
+    """Waived assertions, each with the instances it covers and its reason"""
     waivers = {}
     if os.path.exists(path):
         with open(path) as f:
@@ -140,9 +141,10 @@ def read_waivers(path):
                 if not line.strip() or line.startswith("#"):
                     continue
                 columns = line.rstrip("\n").split("\t")
-                if len(columns) != 2 or not columns[1].strip():
-                    raise ValueError(f"{path}:{number}: expected ASSERTION and REASON separated by a tab")
-                waivers[columns[0]] = columns[1]
+                if len(columns) != 3 or columns[1] not in ("after-first", "all") or not columns[2].strip():
+                    raise ValueError(f"{path}:{number}: expected ASSERTION, INSTANCES (after-first or all) "
+                                     "and REASON separated by tabs")
+                waivers[columns[0]] = (columns[1], columns[2])
     return waivers
 
 
@@ -160,9 +162,10 @@ def coverage_verdict(returncode, log_path, waivers, waived):
     with open(log_path, errors="replace") as f:
         lines = [line.strip() for line in f][1:]
     for line in lines:
-        # Waive a listed assertion only past the first iteration, whose $past Verilator samples right
+        # Waive a listed assertion in the instances that its line names
         match = re.search(r"Assertion failed in (\S*\.(\w+)):", line)
-        if match and match.group(2) in waivers and past_first_iteration(match.group(1)):
+        instances = waivers.get(match.group(2), (None,))[0] if match else None
+        if instances == "all" or (instances == "after-first" and past_first_iteration(match.group(1))):
             waived[match.group(2)] = waived.get(match.group(2), 0) + 1
         elif "%Error" in line:
             return line
@@ -188,12 +191,20 @@ def run(test, binary, timeout, waivers, waived):
             returncode = result.returncode
         except subprocess.TimeoutExpired:
             return f"timed out after {timeout:.0f} s", log_path, None, time.monotonic() - start
-    reason = coverage_verdict(returncode, log_path, waivers, waived)
-    if reason is None and not os.path.exists(data):
+    with open(os.path.join(folder, "exit_code.txt"), "w") as f:
+        f.write(f"{returncode}\n")
+    reason = judge(folder, returncode, waivers, waived)
+    return reason, log_path, data, time.monotonic() - start
+
+
+def judge(folder, returncode, waivers, waived):
+    """Write the verdict of a finished run from its log, exit code and data"""
+    reason = coverage_verdict(returncode, os.path.join(folder, "sim.log"), waivers, waived)
+    if reason is None and not os.path.exists(os.path.join(folder, "coverage.dat")):
         reason = "no coverage data written"
     with open(os.path.join(folder, "verdict.txt"), "w") as f:
         f.write("PASS\n" if reason is None else reason + "\n")
-    return reason, log_path, data, time.monotonic() - start
+    return reason
 
 
 # Coverage data
@@ -499,6 +510,17 @@ def main():
         run_pool.shutdown()
         log(f"coverage: runs done after {time.monotonic() - start:.0f} s")
 
+    # Judge the finished runs again, so that a change of waivers needs no rerun
+    if options.report_only:
+        for test in tests:
+            folder = os.path.join(BUILD, "runs", test["name"])
+            code = os.path.join(folder, "exit_code.txt")
+            if os.path.exists(code):
+                with open(code) as f:
+                    reason = judge(folder, int(f.read()), waivers, waived)
+                if reason is not None:
+                    log(f"FAIL  {test['name']}: {reason}")
+
     # Merge the data of the runs that passed
     data = []
     not_run = []
@@ -545,8 +567,8 @@ def main():
                                   if name.startswith("txd_cover_") and name.endswith(".sv")))
     with open(os.path.join(BUILD, "report.txt"), "w") as out:
         line_pct, branch_pct, unreached = report(per_file, covers, expected, rules, excluded, out)
-    for name, reason in waivers.items():
-        log(f"coverage: waived assertion {name}: {waived.get(name, 0)} failures in this run; {reason}")
+    for name, (instances, reason) in waivers.items():
+        log(f"coverage: waived assertion {name} ({instances}): {waived.get(name, 0)} failures; {reason}")
     log(f"coverage: report in {BUILD}/report.txt, annotated sources in {BUILD}/annotated")
 
     # Every RTL module file must have data from a passing run
