@@ -9,10 +9,10 @@ module past_in_generate;
 
   logic clk;
   logic rst_n;
-  int   cycle;
+  int cycle;
 
   logic [STEP_W-1:0] step_in[COUNTERS];
-  logic [STEP_W-1:0] step_r [COUNTERS];
+  logic [STEP_W-1:0] step_r[COUNTERS];
   logic [COUNT_W-1:0] count_r[COUNTERS];
 
   // Clock and reset
@@ -34,8 +34,8 @@ module past_in_generate;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (CYCLES) @(posedge clk);
-    $display("past_in_generate: %0d cycles, counters %0d %0d %0d %0d", CYCLES, count_r[0], count_r[1],
-             count_r[2], count_r[3]);
+    $display("past_in_generate: %0d cycles, counters %0d %0d %0d %0d", CYCLES, count_r[0],
+             count_r[1], count_r[2], count_r[3]);
     $finish;
   end
 
@@ -62,10 +62,10 @@ module past_in_generate;
   // Check each counter against its own past value
   for (genvar i = 0; i < COUNTERS; i++) begin : g_check
     logic [COUNT_W-1:0] count;
-    logic [STEP_W-1:0]  step;
+    logic [ STEP_W-1:0] step;
     logic               rst_n_d;
     logic [COUNT_W-1:0] count_d;
-    logic [STEP_W-1:0]  step_d;
+    logic [ STEP_W-1:0] step_d;
     assign count = count_r[i];
     assign step  = step_r[i];
 
@@ -84,17 +84,23 @@ module past_in_generate;
     ) + COUNT_W'($past(
         step
     )))
-    else $error("past_in_generate: counter %0d is %0d, expected %0d", i, count, count_d + COUNT_W'(step_d));
+    else
+      $error(
+          "past_in_generate: counter %0d is %0d, expected %0d", i, count, count_d + COUNT_W'(step_d)
+      );
 
     a_count_step_by_hand :
     assert property (@(posedge clk) disable iff (!rst_n) rst_n_d |-> count == count_d + COUNT_W'(step_d))
-    else $error("past_in_generate: counter %0d is %0d, expected %0d", i, count, count_d + COUNT_W'(step_d));
+    else
+      $error(
+          "past_in_generate: counter %0d is %0d, expected %0d", i, count, count_d + COUNT_W'(step_d)
+      );
   end
 
   // Check again in reverse order, with nets of the same names
   for (genvar i = 0; i < COUNTERS; i++) begin : g_again
     logic [COUNT_W-1:0] count;
-    logic [STEP_W-1:0]  step;
+    logic [ STEP_W-1:0] step;
     assign count = count_r[COUNTERS-1-i];
     assign step  = step_r[COUNTERS-1-i];
 
@@ -106,8 +112,13 @@ module past_in_generate;
     ) + COUNT_W'($past(
         step
     )))
-    else $error("past_in_generate: counter %0d is %0d, expected %0d", COUNTERS - 1 - i, count,
-                g_check[COUNTERS-1-i].count_d + COUNT_W'(g_check[COUNTERS-1-i].step_d));
+    else
+      $error(
+          "past_in_generate: counter %0d is %0d, expected %0d",
+          COUNTERS - 1 - i,
+          count,
+          g_check[COUNTERS-1-i].count_d + COUNT_W'(g_check[COUNTERS-1-i].step_d)
+      );
   end
 
 endmodule
