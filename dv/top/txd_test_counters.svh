@@ -258,7 +258,8 @@ class txd_test_counters;
   task count_output_held();
     virtual txd_axis_if #(512, 64, 64) pkt = env.monitor.pkt_vif;
     virtual txd_axis_if #(128, 1, 1) ev = env.monitor.ev_vif;
-    virtual txd_axi_if dma = env.lookaside ? env.agent.vif : null;
+    virtual txd_axi_if dma;
+    if (env.lookaside) dma = env.agent.vif;
     counting = 1'b1;
     out_held = 0;
     while (counting) begin
