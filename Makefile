@@ -61,7 +61,7 @@ coverage coverage-ci:
 	$(MAKE) --no-print-directory -j $(J) cases
 	$(PYTHON) dv/coverage/run.py -j $(COVERAGE_J) --builds $(COVERAGE_BUILDS) \
 	  --build-jobs $(COVERAGE_BUILD_JOBS) --cflags=$(COVERAGE_CFLAGS) --timeout $(TEST_TIMEOUT) \
-	  $(if $(filter coverage-ci,$@),--ci)
+	  $(if $(filter coverage-ci,$@),--ci --tests dv/coverage/ci.list)
 
 # Check each shipped build for latches, loops and bad drivers
 elab: $(addprefix elab-,$(TOPS))
