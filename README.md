@@ -90,7 +90,7 @@ Each figure was measured by the make target named beside it.
 | Thread creation per cycle with work, context manager | 1.25 (two clusters), 1.22 (four) | 1 | unit | `make test ONLY="fcm_ctx_rate fcm_ctx_rate_four"` |
 | Match unit intake per offered cycle | 1.000, and 1.005 with every flow in one bank | 1 | unit | `make test ONLY="match_intake_rate match_one_bank"` |
 | Lookaside payload into the ingress, 200-cycle host memory | 36.1 bytes per cycle | 31.25 | unit | `make test ONLY=dma_rate` |
-| Line and branch coverage of `rtl/`, passing runs only (unit tests and `top_smoke`) | 94.6% of lines, 89.6% of branches, 0 of 9 cover points | 90%, every cover point | 1 cluster and unit builds | `make coverage` |
+| Line and branch coverage of `rtl/`, the runs of `dv/coverage/tests.list` (inline top and unit testbenches) | 97.2% of lines, 94.6% of branches, 7 of 9 cover points | 90%, every cover point | 1 cluster and unit builds | `make coverage` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -55 ps by the layout estimate; 3.26 mm2 (1.58 mm2 of it in 6,388 macros), 11.7 M cells, 2.81 M flops, 18 minutes on 4 threads, 12 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
 | Synthesis of one cluster alone, flat, slow corner | worst setup slack +72 ps by the layout estimate; 0.50 mm2, 2.64 M cells | 2,500 ps clock | one cluster, full size | `make synth-unit-txd_cluster` |
 | Synthesis of one cluster, with the operand collector and the transition pipeline kept whole as in `make synth`, slow corner | worst setup slack +20 ps by the layout estimate of the whole cluster; -16.5 ps on the operand collector's own border; 0.50 mm2, 2.63 M cells, 648,000 flops | 2,500 ps clock | one cluster, full size | `make synth-txd_cluster FLIST_txd_cluster=rtl/txd_inline.f SYNTH_UNITS="txd_opcoll txd_xpipe"` |
@@ -105,7 +105,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - Lane utilization is missed at full size (`top_utilization_full` 61.6%, `top_utilization_mix_full` 61.0%, measured on two builds, and 57.4% for both on the lookaside top, where the payload arrives at 39.0 bytes per cycle and fills 83% of the payload buffer on average). The payload buffer stays full (468 of 512 KiB) with the input held 36% of the time, about 780 threads are resident and the warps average about 20 lanes over eight slots, so each thread steps every 8.4 cycles instead of 6. One cluster fed directly reaches 79%.
 - In `la_throughput_full` no segment record was written from about cycle 26,000 to 87,000 while scanning went on, with the payload buffer full. No rule of the specification bounds that latency, and its cause has not been analysed.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, where 70% is out of reach, so they report figures but claim nothing.
-- Coverage misses its target (`make coverage`, listed as a known failure): most top-level and cluster runs fail in Verilator on `$past` and `$stable` checks inside generate loops (`a_rd_resp_stable`, `a_result_latency`, `a_req_stable`) that pass in the simulator, so the figure of 94.6% of lines and 89.6% of branches covers the passing unit runs and `top_smoke` only, and no cover point was reached in a passing run. The lookaside runs were not measured, the transition pipeline testbench does not elaborate in Verilator, and the coverage list does not yet fit its 8 minutes of CI.
+- Coverage misses its target (`make coverage`, listed as a known failure): the cover points of a window that crosses a row and of one that crosses a page are not reached in the coverage runs, although `cluster_long_pages` and `top_dr3` pass. The lookaside top is not measured, because its runs do not fit the time in Verilator, so `txd_lookaside_top.sv`, `txd_egress_lookaside.sv` and `txd_dma_regs.sv` have no data. The weakest file measured is `txd_ctrl_regs.sv` (79.6% of lines, 57.8% of branches), and the transition pipeline's unit testbench runs out of memory when Verilator elaborates it. Seven assertions are waived in the Verilator runs, each past the first iteration of its generate loop where possible, because Verilator 5.052 shares one `$past` history across the iterations (Coverage, in the verification document). CI runs the shorter `dv/coverage/ci.list`.
 - The MSHR and scheduler proofs take 6 to 10 minutes each, so they run in `make formal` only and CI runs only their covers. The L2 bank and match merge proofs are bounded, to 24 and 11 cycles after reset (16 and 10 in CI).
 - `make synth` misses the 2,500 ps clock by 55 ps in the layout estimate of the whole inline top, after three runs. The first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster. The second missed by 53 ps on the lane queue's fetch candidate into the operand collector; the collector now takes the candidate's pages and offset as the lane queue loads it, reads a wake's operands as the waiter enters its wake register, and the MSHR takes the L2 line into a flop without an enable, so those paths now miss by 9 to 15 ps at the collector's border. The worst paths are now one-level border paths of the hot-row table: the transition pipeline's hot address registers into `o_hot_addr` (-55 ps) and the table's served flags into the pipeline (-32 to -39 ps), then the pipeline's result port (-24 ps). Each drives all 64 banks or all 32 lanes, so they need a register per bank group or the register on the far side of the border. Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
 - The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 631,000 flops, and the whole block 2.81 million.
