@@ -73,13 +73,15 @@ elab-%:
 SYNTH_TOPS = $(foreach t,$(TOPS),$(if $(wildcard $(FLIST_$(t))),$(t)))
 SYNTH_SDC ?= syn/txd.sdc syn/txd_prelayout.sdc
 SYNTH_UNITS ?= txd_ingress txd_payload_buf txd_fcm txd_cluster txd_opcoll txd_xpipe \
-  txd_match txd_l2 txd_axi_master txd_ctrl txd_egress_inline
+  txd_match txd_l2 txd_axi_master txd_ctrl
+SYNTH_UNITS_txd_inline_top ?= $(SYNTH_UNITS) txd_egress_inline
+SYNTH_UNITS_txd_lookaside_top ?= $(SYNTH_UNITS) txd_dma txd_egress_lookaside
 synth: $(addprefix synth-,$(SYNTH_TOPS))
 synth-%:
 	@mkdir -p $(BUILD)/synth
 	@echo "synth: $* from $(FLIST_$*), log in $(BUILD)/synth/$*.log"
-	$(call SYNTH,$*,$(FLIST_$*),$(BUILD)/synth/$*,$(SYNTH_UNITS))
-	$(call SYNTH_SUMMARY,$*,$(BUILD)/synth/$*,$(SYNTH_UNITS),make synth,syn/results_$*.txt)
+	$(call SYNTH,$*,$(FLIST_$*),$(BUILD)/synth/$*,$(or $(SYNTH_UNITS_$*),$(SYNTH_UNITS)))
+	$(call SYNTH_SUMMARY,$*,$(BUILD)/synth/$*,$(or $(SYNTH_UNITS_$*),$(SYNTH_UNITS)),make synth,syn/results_$*.txt)
 
 # Synthesize one module of the inline build alone (make synth-unit-txd_l2),
 # from the same constraints, where the whole does not finish
