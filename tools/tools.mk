@@ -35,8 +35,9 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # RAM wrappers move every array over 4,096 bits into macros. The limit here
 # is higher because FIFOs of a few wide words (the L2 response queue, the
-# egress output queue) stay in flops, where a macro would waste its depth.
-SYNTH_MEMORY_MAX_BITS ?= 8192
+# egress output queue, the lookaside descriptor queue of 10,560 bits) stay in
+# flops, where a macro would waste its depth.
+SYNTH_MEMORY_MAX_BITS ?= 16384
 
 # Synthesis of top $(1) from file list $(2) into folder $(3), keeping the
 # modules of $(4) whole
