@@ -440,7 +440,15 @@ class txd_test_counters;
     end
     for (int i = 0; i < segments; i++) begin
       bit fresh = i % 2 == 1 && new_flow < cfg.num_flows;
-      txd_seg seg = new(fresh ? new_flow++ : $urandom_range(old_flows - 1), 0, 1'b0, 1'b0);
+      int unsigned flow_id;
+      txd_seg seg;
+      if (fresh) begin
+        flow_id = new_flow;
+        new_flow++;
+      end else begin
+        flow_id = $urandom_range(old_flows - 1);
+      end
+      seg = new(flow_id, 0, 1'b0, 1'b0);
       seg.fill_random($urandom_range(8));
       for (int w = 0; w < WALKS_PER_SEGMENT; w++) begin
         int g = (i + w) % 2;
