@@ -69,7 +69,7 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab`,
 | `make formal` | Every SymbiYosys proof and cover, outside CI |
 | `make mutants` | Every planted fault of the mutant table, outside CI |
 
-The unit tests and most top-level tests use one cluster of 32 lanes. The target tests, `top_progress`, `la_progress`, `top_counters_stall` and the synthesis use the full size. The simulator, synthesis tool and their versions are described in `tools/README.rst`.
+On eight cores `.ci/run` takes about 45 minutes: lint, elaboration, the CI proofs and the 211 tests side by side about 27, then the mutants (about 7) beside the coverage runs (about 15). The unit tests and most top-level tests use one cluster of 32 lanes. The target tests, `top_progress`, `la_progress`, `top_counters_stall` and the synthesis use the full size. The simulator, synthesis tool and their versions are described in `tools/README.rst`.
 
 ## Results
 
@@ -105,11 +105,12 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - Lane utilization is missed at full size (`top_utilization_full` 61.6%, `top_utilization_mix_full` 61.0%, measured on two builds, and 57.4% for both on the lookaside top, where the payload arrives at 39.0 bytes per cycle and fills 83% of the payload buffer on average). The payload buffer stays full (468 of 512 KiB) with the input held 36% of the time, about 780 threads are resident and the warps average about 20 lanes over eight slots, so each thread steps every 8.4 cycles instead of 6. One cluster fed directly reaches 79%.
 - In `la_throughput_full` no segment record was written from about cycle 26,000 to 87,000 while scanning went on, with the payload buffer full. No rule of the specification bounds that latency, and its cause has not been analysed.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, where 70% is out of reach, so they report figures but claim nothing.
-- Coverage misses its target (`make coverage`, listed as a known failure): the cover points of a window that crosses a row and of one that crosses a page are not reached in the coverage runs, although `cluster_long_pages` and `top_dr3` pass. The lookaside top is not measured, because its runs do not fit the time in Verilator, so `txd_lookaside_top.sv`, `txd_egress_lookaside.sv` and `txd_dma_regs.sv` have no data. The weakest file measured is `txd_ctrl_regs.sv` (79.6% of lines, 57.8% of branches), and the transition pipeline's unit testbench runs out of memory when Verilator elaborates it. Seven assertions are waived in the Verilator runs, each past the first iteration of its generate loop where possible, because Verilator 5.052 shares one `$past` history across the iterations (Coverage, in the verification document). CI runs the shorter `dv/coverage/ci.list`.
+- Coverage misses its target (`make coverage`, listed as a known failure): the cover points of a window that crosses a row and of one that crosses a page are not reached in the coverage runs, although `cluster_long_pages` and `top_dr3` pass. The lookaside top is not measured, because its runs do not fit the time in Verilator, so `txd_lookaside_top.sv`, `txd_egress_lookaside.sv` and `txd_dma_regs.sv` have no data. The weakest file measured is `txd_ctrl_regs.sv` (79.6% of lines, 57.8% of branches), and the transition pipeline's unit testbench runs out of memory when Verilator elaborates it. Seven assertions are waived in the Verilator runs, each past the first iteration of its generate loop where possible, because Verilator 5.052 shares one `$past` history across the iterations (Coverage, in the verification document). CI runs the shorter `dv/coverage/ci.list` (97.0% of lines, 94.1% of branches, 5 of 9 cover points, `make coverage-ci`).
 - The MSHR and scheduler proofs take 6 to 10 minutes each, so they run in `make formal` only and CI runs only their covers. The L2 bank and match merge proofs are bounded, to 24 and 11 cycles after reset (16 and 10 in CI).
-- `make synth` misses the 2,500 ps clock by 55 ps in the layout estimate of the whole inline top, after three runs. The first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster. The second missed by 53 ps on the lane queue's fetch candidate into the operand collector; the collector now takes the candidate's pages and offset as the lane queue loads it, reads a wake's operands as the waiter enters its wake register, and the MSHR takes the L2 line into a flop without an enable, so those paths now miss by 9 to 15 ps at the collector's border. The worst paths are now one-level border paths of the hot-row table: the transition pipeline's hot address registers into `o_hot_addr` (-55 ps) and the table's served flags into the pipeline (-32 to -39 ps), then the pipeline's result port (-24 ps). Each drives all 64 banks or all 32 lanes, so they need a register per bank group or the register on the far side of the border. Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet.
+- `make synth` misses the 2,500 ps clock by 55 ps in the layout estimate of the whole inline top, after three runs. The first missed by 48 ps on the L1 clear's fan-out, which is now registered once per cluster. The second missed by 53 ps on the lane queue's fetch candidate into the operand collector; the collector now takes the candidate's pages and offset as the lane queue loads it, reads a wake's operands as the waiter enters its wake register, and the MSHR takes the L2 line into a flop without an enable, so those paths now miss by 9 to 15 ps at the collector's border. The worst paths are now one-level border paths of the hot-row table: the transition pipeline's hot address registers into `o_hot_addr` (-55 ps) and the table's served flags into the pipeline (-32 to -39 ps), then the pipeline's result port (-24 ps). Each drives all 64 banks or all 32 lanes, so they need a register per bank group or the register on the far side of the border. Paths between the units that are kept whole are not timed at full size. The lookaside top is not synthesized yet: its first run stopped because the DMA's descriptor queue (10,560 bits of flops) was over the synthesis memory limit, which is now 16,384 bits, and it was not run again.
 - The operand collector's register files (32 entries of up to 128 bits) and the 64 hot-row banks (64 words each) are at or below the wrappers' 4,096-bit macro threshold, so synthesis builds them from flops: each cluster holds about 631,000 flops, and the whole block 2.81 million.
 - There is no `make pnr` yet.
+- `.ci/run` takes about 45 minutes on eight cores, over the half hour that CI aims at. The coverage runs in Verilator and the full-size tests are the longest parts.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
 - The lookaside payload player loses one cycle per segment whose payload address is not 64-byte aligned.
