@@ -82,6 +82,24 @@ foreach sdc [env_list SYNTH_SDC] {
   read_sdc $sdc
 }
 
+# Name of a module without the variant tags that synthesis adds
+proc base_name {module} {
+  regsub {\$.*$} [string trimleft $module \\] {} module
+  regsub {__[0-9a-f]{6,}$} $module {} module
+  return $module
+}
+
+# Find the places of the kept units while the hierarchy still has its names
+set unit_places [dict create]
+foreach unit $keep {
+  dict set unit_places $unit {}
+  foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ ${unit}*"] {
+    if {[base_name [get_property $cell ref_name]] eq $unit} {
+      dict lappend unit_places $unit [get_full_name $cell]
+    }
+  }
+}
+
 # Build
 puts "synth: building $top"
 synthesize
@@ -90,9 +108,106 @@ synthesize
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cell_usage.txt
 report_memories > $out_dir/memories.txt
-report_estimate -path_count 4 > $out_dir/estimate.txt
+report_estimate -path_count 8 > $out_dir/estimate.txt
 report_checks -path_count 30 -format end > $out_dir/endpoints.txt
 report_checks -path_count 10 > $out_dir/paths.txt
 report_check_types -max_slew -max_capacitance -max_fanout > $out_dir/checks.txt
+
+# Time every bit at the border of each kept unit over the whole netlist: an
+# input by the loads inside the unit, an output by its driver and the loads
+# outside. A bit that no clock reaches is written as untimed.
+proc border_slack {net place side} {
+  set worst 1e30
+  foreach pin [get_pins -quiet -of_objects $net] {
+    set name [get_full_name $pin]
+    set inside [string equal -length [string length $place/] $name $place/]
+    set direction [get_property $pin direction]
+    if {$side eq "in" && !($inside && $direction eq "input")} {
+      continue
+    }
+    if {$side eq "out" && $inside && $direction eq "input"} {
+      continue
+    }
+    set slack [get_property $pin slack_max]
+    if {$slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
+set places [open $out_dir/places.txt w]
+dict for {unit unit_list} $unit_places {
+  foreach place $unit_list {
+    puts $places "$unit $place"
+  }
+}
+close $places
+
+set borders [open $out_dir/borders.txt w]
+puts $borders "# unit side bits untimed worst_slack worst_bit"
+set border_worst {}
+dict for {unit unit_list} $unit_places {
+  foreach {side pattern} {in i_* out o_*} {
+    set bits 0
+    set untimed 0
+    set worst 1e30
+    set worst_net none
+    foreach place $unit_list {
+      foreach net [get_nets -quiet $place/$pattern] {
+        incr bits
+        set slack [border_slack $net $place $side]
+        if {$slack >= 1e29} {
+          incr untimed
+        } elseif {$slack < $worst} {
+          set worst $slack
+          set worst_net [get_full_name $net]
+        }
+      }
+    }
+    if {$worst >= 1e29} {
+      set worst none
+    }
+    puts $borders "$unit $side $bits $untimed $worst $worst_net"
+    if {$worst_net ne "none"} {
+      lappend border_worst [list $unit $side $worst $worst_net]
+    }
+  }
+}
+close $borders
+
+# The worst whole path through the border of each unit that misses the
+# clock, one for each unit, within a time limit
+set border_paths [open $out_dir/border_paths.txt w]
+close $border_paths
+set border_start [clock seconds]
+set border_done {}
+foreach entry [lsort -real -index 2 $border_worst] {
+  lassign $entry unit side slack net
+  if {$slack >= 0} {
+    break
+  }
+  if {[lsearch -exact $border_done $unit] >= 0} {
+    continue
+  }
+  lappend border_done $unit
+  set border_paths [open $out_dir/border_paths.txt a]
+  if {[clock seconds] - $border_start > 900} {
+    puts $border_paths "=== $unit $side $net"
+    puts $border_paths "not reported: the time limit of the border paths was reached"
+    close $border_paths
+    continue
+  }
+  close $border_paths
+  report_checks -through [get_nets $net] -path_count 1 > $out_dir/border_path.txt
+  set handle [open $out_dir/border_path.txt r]
+  set text [read $handle]
+  close $handle
+  set border_paths [open $out_dir/border_paths.txt a]
+  puts $border_paths "=== $unit $side $net"
+  puts $border_paths $text
+  close $border_paths
+}
+file delete $out_dir/border_path.txt
 write_netlist $out_dir/netlist.v
 puts "synth: reports in $out_dir"

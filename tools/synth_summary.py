@@ -140,9 +140,113 @@ def read_layout_note(path):
             else:
                 sys.exit(f"synth_summary: cannot read the slack from the layout note in {path}")
             if "borders" in note:
-                words += "; paths between units built apart are not timed"
+                words += "; paths across the borders of units built apart are not in this figure"
             return words
     sys.exit(f"synth_summary: no layout estimate in {path}")
+
+
+def read_places(path):
+    """Places of each kept unit, by full instance name"""
+    places = collections.defaultdict(list)
+    with open(path) as f:
+        for line in f:
+            words = line.split()
+            if len(words) != 2:
+                sys.exit(f"synth_summary: cannot read the line {line!r} of {path}")
+            places[words[0]].append(words[1])
+    return places
+
+
+def read_borders(path):
+    """Border bits of each unit and side over the whole netlist: bits, untimed bits, worst slack and bit"""
+    borders = {}
+    with open(path) as f:
+        for line in f:
+            if line.startswith("#") or not line.strip():
+                continue
+            words = line.split()
+            if len(words) != 6:
+                sys.exit(f"synth_summary: cannot read the line {line!r} of {path}")
+            unit, side, bits, untimed, worst, bit = words
+            borders[(unit, side)] = dict(bits=int(bits), untimed=int(untimed),
+                                         slack=None if worst == "none" else float(worst), bit=bit)
+    return borders
+
+
+def read_border_paths(path):
+    """Whole paths through the worst border bit of each unit that misses the clock"""
+    paths = {}
+    current = None
+    with open(path) as f:
+        for line in f:
+            heading = re.match(r"^=== (\S+) (in|out) (\S+)$", line.strip())
+            if heading:
+                current = dict(side=heading.group(2), start=None, end=None, slack=None, levels=0,
+                               note=None)
+                paths[heading.group(1)] = current
+                continue
+            if current is None:
+                continue
+            if line.startswith("not reported"):
+                current["note"] = line.strip()
+                continue
+            match = re.match(r"^Endpoint (\S+), slack (\S+)", line)
+            if match:
+                current["end"] = match.group(1)
+                current["slack"] = float(match.group(2))
+                continue
+            match = re.match(r"^Startpoint ([^\s,]+)", line)
+            if match:
+                current["start"] = re.sub(r"/(CLK|CK|CLKB)$", "", match.group(1))
+                continue
+            if re.match(r"^\s+[-\d.]+\s+[-\d.]+ [v^]\s", line) and "->" in line:
+                current["levels"] += 1
+    for p in paths.values():
+        # The first cell of a path from a register is the register itself
+        if p["levels"] > 0 and p["start"] and "$_" in p["start"]:
+            p["levels"] -= 1
+    return paths
+
+
+def estimate_borders(paths, places):
+    """Worst estimated path into and out of each unit, from its own build and from its surroundings"""
+    instance_unit = {}
+    for unit, names in places.items():
+        for name in names:
+            instance_unit[name] = unit
+
+    def unit_of_pin(module, pin):
+        """Unit whose port a pin of a path is, or None"""
+        if "/" not in pin:
+            # A port of the module whose section it is
+            unit = base_name(module)
+            return unit if unit in places else None
+        instance, port = pin.rsplit("/", 1)
+        if "$_" in port or not re.match(r"^[io]_", port):
+            return None
+        if instance in instance_unit:
+            return instance_unit[instance]
+        for name, unit in instance_unit.items():
+            if name.endswith("/" + instance) or name.endswith("." + instance):
+                return unit
+        return None
+
+    worst = {}
+    for p in paths:
+        for end, pin in (("start", p["start"]), ("end", p["end"])):
+            unit = unit_of_pin(p["module"], pin)
+            if unit is None:
+                continue
+            # A path that starts at a port of its own module is the inside half of an input,
+            # and one that ends at a pin of a kept place the outside half of that place's input
+            if "/" in pin:
+                side = "in" if end == "end" else "out"
+            else:
+                side = "in" if end == "start" else "out"
+            key = (unit, side)
+            if key not in worst or p["slack"] < worst[key]["slack"]:
+                worst[key] = p
+    return worst
 
 
 def read_results(path):
@@ -174,6 +278,11 @@ def main():
     results = read_results(os.path.join(args.reports, "results.txt"))
     paths = sorted(read_estimate(os.path.join(args.reports, "estimate.txt")), key=lambda p: p["slack"])
     layout_note = read_layout_note(args.log)
+    places = read_places(os.path.join(args.reports, "places.txt"))
+    borders = read_borders(os.path.join(args.reports, "borders.txt"))
+    border_paths = read_border_paths(os.path.join(args.reports, "border_paths.txt"))
+    estimated = estimate_borders(paths, places)
+    built_apart = {base_name(p["module"]) for p in paths}
     tops = [m for m in modules if base_name(m) == args.top]
     if not tops:
         sys.exit(f"synth_summary: no module {args.top} in the cell report")
@@ -241,6 +350,62 @@ def main():
             f"  {unit:<20} {count:>5} {f['area'] / count:>14,.0f} {f['cells'] // count:>10,} "
             f"{f['flops'] // count:>9,}  {macros}"
         )
+    lines.append("")
+
+    # Border paths, each side by the estimate and the whole path over the netlist
+    lines.append("Border paths of the units kept whole")
+    lines.append("")
+    lines.append("Synthesis builds a kept unit apart and gives each side of its border a share of the")
+    lines.append("period. The estimate times each side against its share: In is the worst path from the")
+    lines.append("unit's inputs to its flops or from the flops outside to those inputs, Out the same for")
+    lines.append("its outputs. Whole is the worst path through any bit of the border, from flop to flop")
+    lines.append("over the whole netlist, timed before buffering with ideal clocks and wires by fan-out.")
+    lines.append("")
+    lines.append(f"  {'Unit':<20} {'Side':<4} {'Bits':>7} {'Untimed':>8} {'Whole':>9} {'Estimate':>9} {'Levels':>6}  Estimated path")
+    for unit in units:
+        for side in ("in", "out"):
+            border = borders.get((unit, side))
+            if border is None:
+                sys.exit(f"synth_summary: no border report of {unit} ({side})")
+            if border["bits"] == 0:
+                lines.append(f"  {unit:<20} {side:<4} {0:>7} {'':>8} {'':>9} {'':>9} {'':>6}  no place of the unit kept")
+                continue
+            whole = "untimed" if border["slack"] is None else f"{border['slack']:.1f}"
+            estimate = estimated.get((unit, side))
+            if estimate is None and unit not in built_apart:
+                est_slack, est_levels, est_path = "", "", "built in place, so the estimate times these paths whole"
+            elif estimate is None:
+                est_slack, est_levels, est_path = "", "", "not among the paths that the estimate lists"
+            else:
+                est_slack = f"{estimate['slack']:.1f}"
+                est_levels = f"{estimate['levels']}"
+                est_path = f"{estimate['start']} -> {estimate['end']}"
+            lines.append(f"  {unit:<20} {side:<4} {border['bits']:>7,} {border['untimed']:>8,} {whole:>9} "
+                         f"{est_slack:>9} {est_levels:>6}  {est_path}")
+    lines.append("")
+
+    lines.append("Whole paths through the worst border bit of each unit that misses the clock, before buffering")
+    lines.append("")
+    if not border_paths:
+        lines.append("  none")
+    for unit, p in sorted(border_paths.items(), key=lambda item: item[1]["slack"] if item[1]["slack"] is not None else 0):
+        if p["note"]:
+            lines.append(f"  {unit:<20} {p['side']:<4} {p['note']}")
+        elif p["slack"] is None:
+            sys.exit(f"synth_summary: no path in the border report of {unit}")
+        else:
+            lines.append(f"  {unit:<20} {p['side']:<4} {p['slack']:>8.1f} {p['levels']:>3} levels  {p['start']} -> {p['end']}")
+    lines.append("")
+
+    # Paths that are not timed
+    lines.append("Paths not timed")
+    lines.append("")
+    lines.append("  Paths from the reset input: cut before placement by syn/txd_prelayout.sdc, timed after it")
+    untimed = [(unit, side, b) for (unit, side), b in sorted(borders.items()) if b["untimed"]]
+    for unit, side, b in untimed:
+        lines.append(f"  {unit} {side}: {b['untimed']:,} of {b['bits']:,} border bits reach no clocked end or start")
+    if not untimed:
+        lines.append("  Every other border bit of the kept units is timed")
     lines.append("")
 
     lines.append(f"Worst setup paths by the estimate of the layout ({args.paths} of them)")

@@ -33,6 +33,10 @@ SYNTH_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
   $(addprefix $(PLATFORM_DIR)/lef/,$(addsuffix .lef,$(SYNTH_MACROS)))
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Every macro model needs the platform's Liberty and LEF views, or synthesis
+# would build the model itself
+SYNTH_MACROS_MISSING = $(strip $(foreach m,$(SYNTH_MACROS),$(if $(and $(wildcard $(SYNTH_LIB_DIR)/$(m).lib),$(wildcard $(PLATFORM_DIR)/lef/$(m).lef)),,$(m))))
+
 # RAM wrappers move every array over 4,096 bits into macros. The limit here
 # is higher because FIFOs of a few wide words (the L2 response queue, the
 # egress output queue, the lookaside descriptor queue of 10,560 bits) stay in
@@ -41,7 +45,9 @@ SYNTH_MEMORY_MAX_BITS ?= 16384
 
 # Synthesis of top $(1) from file list $(2) into folder $(3), keeping the
 # modules of $(4) whole
-SYNTH = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' \
+SYNTH = test -z '$(SYNTH_MACROS_MISSING)' \
+  || { echo "synth: no Liberty or LEF view in $(PLATFORM_DIR) of $(SYNTH_MACROS_MISSING)"; exit 1; }; \
+  SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' \
   SYNTH_SDC='$(SYNTH_SDC)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
   SYNTH_KEEP='$(4)' SYNTH_THREADS=$(SYNTH_THREADS) \
   SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_DEFINES='$(SYNTH_DEFINES)' \
