@@ -57,6 +57,7 @@ rtl/ingress/txd_ingress_seg.sv
 rtl/ingress/txd_payload_buf.sv
 rtl/l2/txd_axi_master.sv
 rtl/l2/txd_l2.sv
+rtl/l2/txd_l2_mshr.sv
 rtl/l2/txd_l2_bank.sv
 rtl/match/txd_match.sv
 rtl/match/txd_match_intake.sv

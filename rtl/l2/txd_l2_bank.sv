@@ -69,11 +69,6 @@ module txd_l2_bank
 
   typedef struct packed {
     logic [PORT_W-1:0] port;
-    req_tag_t          tag;
-  } waiter_t;
-
-  typedef struct packed {
-    logic [PORT_W-1:0] port;
     l2_resp_t          resp;
   } bank_resp_t;
 
@@ -123,18 +118,9 @@ module txd_l2_bank
   logic data_we;
   logic [SET_W+WAY_W-1:0] data_addr;
 
-  // MSHRs
-  logic [MSHRS-1:0] mshr_busy_r;
-  logic [MSHRS-1:0] mshr_match_r;
-  logic [MSHRS-1:0] mshr_nocache_r;
-  line_addr_t mshr_line_r[MSHRS];
-  logic [MSHRS-1:0] mshr_slot_r;
-  waiter_idx_t mshr_head_r[MSHRS];
-  waiter_idx_t mshr_tail_r[MSHRS];
-  logic [MSHRS-1:0] mshr_hit;
+  // MSHRs and waiters
+  logic [MSHRS-1:0] mshr_busy;
   logic mshr_any_hit;
-  mshr_idx_t mshr_hit_idx;
-  logic [MSHRS-1:0] mshr_free;
   mshr_idx_t mshr_free_idx;
   logic [MSHR_COUNT_W-1:0] mshr_free_count;
   logic mshr_alloc;
@@ -142,15 +128,20 @@ module txd_l2_bank
   logic stat_miss_r;
   logic mshr_room;
   logic stat_mshr_full_r;
-
-  // Waiters
-  logic [WAITERS-1:0] waiter_free_r;
-  waiter_t waiter_r[WAITERS];
-  waiter_idx_t waiter_next_r[WAITERS];
-  waiter_idx_t waiter_free_idx;
   logic [WAITER_COUNT_W-1:0] waiter_free_count;
-  logic waiter_release;
-  waiter_idx_t waiter_release_idx;
+  logic [PORT_W-1:0] waiter_port;
+  req_tag_t waiter_tag;
+  waiter_idx_t waiter_next;
+  logic fill_install;
+  logic fill_nocache;
+
+  // Read only by the bound proof properties
+  // verilator lint_off UNUSEDSIGNAL
+  mshr_idx_t mshr_hit_idx;
+  logic [WAITERS-1:0] waiter_free;
+  // verilator lint_on UNUSEDSIGNAL
+  waiter_idx_t fill_head;
+  waiter_idx_t fill_tail;
 
   // DRAM request queue
   logic mem_q_in_valid;
@@ -206,10 +197,7 @@ module txd_l2_bank
   assign req_take = i_req_valid && !fill_install_go && !fill_answer_go && resp_room && lookup_room;
   assign o_req_ready = !fill_install_go && !fill_answer_go && resp_room && lookup_room;
 
-  assign fill_line = mshr_line_r[fill_mshr_r];
-  assign fill_slot = mshr_slot_r[fill_mshr_r];
-  assign fill_cache = !fill_err_r && !mshr_nocache_r[fill_mshr_r] &&
-      !(i_sweep && i_sweep_slot == fill_slot);
+  assign fill_cache = !fill_err_r && !fill_nocache && !(i_sweep && i_sweep_slot == fill_slot);
 
   // Pick the victim way, an empty one first
   always_comb begin
@@ -234,8 +222,8 @@ module txd_l2_bank
     end else if (fill_answer_go) begin
       s0.valid = 1'b1;
       s0.kind  = OP_ANSWER;
-      s0.port  = waiter_r[fill_cur_r].port;
-      s0.tag   = waiter_r[fill_cur_r].tag;
+      s0.port  = waiter_port;
+      s0.tag   = waiter_tag;
       s0.err   = fill_err_r;
     end else if (req_take) begin
       s0.valid = 1'b1;
@@ -307,40 +295,42 @@ module txd_l2_bank
   );
 
   // Search the MSHRs in stage 2
-  always_comb begin
-    for (int m = 0; m < MSHRS; m++) begin
-      mshr_hit[m] = mshr_busy_r[m] && mshr_match_r[m] && mshr_line_r[m] == s2_r.line &&
-          mshr_slot_r[m] == s2_r.slot;
-    end
-    mshr_any_hit = |mshr_hit;
-    mshr_hit_idx = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (mshr_hit[m]) mshr_hit_idx = mshr_idx_t'(m);
-    end
-  end
+  assign fill_install = s2_r.valid && s2_r.kind == OP_INSTALL;
 
-  assign mshr_free = ~mshr_busy_r;
-  always_comb begin
-    mshr_free_idx   = '0;
-    mshr_free_count = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (mshr_free[m]) mshr_free_idx = mshr_idx_t'(m);
-    end
-    for (int m = 0; m < MSHRS; m++) begin
-      mshr_free_count += MSHR_COUNT_W'(mshr_free[m]);
-    end
-  end
-
-  always_comb begin
-    waiter_free_idx   = '0;
-    waiter_free_count = '0;
-    for (int k = WAITERS - 1; k >= 0; k--) begin
-      if (waiter_free_r[k]) waiter_free_idx = waiter_idx_t'(k);
-    end
-    for (int k = 0; k < WAITERS; k++) begin
-      waiter_free_count += WAITER_COUNT_W'(waiter_free_r[k]);
-    end
-  end
+  txd_l2_mshr #(
+      .PORT_W (PORT_W),
+      .WAITERS(WAITERS)
+  ) u_mshr (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_alloc            (mshr_alloc),
+      .i_merge            (mshr_merge),
+      .i_line             (s2_r.line),
+      .i_slot             (s2_r.slot),
+      .i_port             (s2_r.port),
+      .i_tag              (s2_r.tag),
+      .o_any_hit          (mshr_any_hit),
+      .o_hit_idx          (mshr_hit_idx),
+      .o_free_idx         (mshr_free_idx),
+      .o_free_count       (mshr_free_count),
+      .o_waiter_free_count(waiter_free_count),
+      .o_busy             (mshr_busy),
+      .o_waiter_free      (waiter_free),
+      .i_install          (fill_install),
+      .i_fill_mshr        (fill_mshr_r),
+      .o_fill_line        (fill_line),
+      .o_fill_slot        (fill_slot),
+      .o_fill_nocache     (fill_nocache),
+      .o_fill_head        (fill_head),
+      .o_fill_tail        (fill_tail),
+      .i_release          (fill_answer_go),
+      .i_waiter_idx       (fill_cur_r),
+      .o_waiter_port      (waiter_port),
+      .o_waiter_tag       (waiter_tag),
+      .o_waiter_next      (waiter_next),
+      .i_sweep            (i_sweep),
+      .i_sweep_slot       (i_sweep_slot)
+  );
 
   assign mshr_merge = s2_r.valid && s2_r.kind == OP_LOOKUP && !s2_r.hit && mshr_any_hit;
   assign mshr_alloc = s2_r.valid && s2_r.kind == OP_LOOKUP && !s2_r.hit && !mshr_any_hit;
@@ -386,62 +376,6 @@ module txd_l2_bank
   end
 
   assign o_stat_mshr_full = stat_mshr_full_r;
-
-  // MSHR and waiter state
-  assign waiter_release = fill_answer_go;
-  assign waiter_release_idx = fill_cur_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mshr_busy_r <= '0;
-      mshr_match_r <= '0;
-      mshr_nocache_r <= '0;
-      waiter_free_r <= '1;
-    end else begin
-      if (mshr_alloc) begin
-        mshr_busy_r[mshr_free_idx] <= 1'b1;
-        mshr_match_r[mshr_free_idx] <= 1'b1;
-        mshr_nocache_r[mshr_free_idx] <= 1'b0;
-      end
-      if (s2_r.valid && s2_r.kind == OP_INSTALL) begin
-        mshr_busy_r[fill_mshr_r]  <= 1'b0;
-        mshr_match_r[fill_mshr_r] <= 1'b0;
-      end
-
-      // Detach every MSHR of a swept slot from later requests
-      if (i_sweep) begin
-        for (int m = 0; m < MSHRS; m++) begin
-          if (mshr_slot_r[m] == i_sweep_slot) begin
-            mshr_match_r[m]   <= 1'b0;
-            mshr_nocache_r[m] <= 1'b1;
-          end
-        end
-      end
-
-      if (mshr_alloc || mshr_merge) begin
-        waiter_free_r[waiter_free_idx] <= 1'b0;
-      end
-      if (waiter_release) begin
-        waiter_free_r[waiter_release_idx] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (mshr_alloc) begin
-      mshr_line_r[mshr_free_idx] <= s2_r.line;
-      mshr_slot_r[mshr_free_idx] <= s2_r.slot;
-      mshr_head_r[mshr_free_idx] <= waiter_free_idx;
-      mshr_tail_r[mshr_free_idx] <= waiter_free_idx;
-    end
-    if (mshr_merge) begin
-      mshr_tail_r[mshr_hit_idx] <= waiter_free_idx;
-      waiter_next_r[mshr_tail_r[mshr_hit_idx]] <= waiter_free_idx;
-    end
-    if (mshr_alloc || mshr_merge) begin
-      waiter_r[waiter_free_idx] <= '{port: s2_r.port, tag: s2_r.tag};
-    end
-  end
 
   // Fill engine
   assign fill_take = (fill_state_r == FILL_IDLE) && i_mem_rd_resp_valid && i_rst_n;
@@ -490,10 +424,10 @@ module txd_l2_bank
       fill_data_r <= i_mem_rd_resp.data;
     end
     if (fill_state_r == FILL_LIST) begin
-      fill_cur_r  <= mshr_head_r[fill_mshr_r];
-      fill_tail_r <= mshr_tail_r[fill_mshr_r];
+      fill_cur_r  <= fill_head;
+      fill_tail_r <= fill_tail;
     end else if (fill_answer_go) begin
-      fill_cur_r <= waiter_next_r[fill_cur_r];
+      fill_cur_r <= waiter_next;
     end
   end
 
@@ -587,9 +521,6 @@ module txd_l2_bank
   assign o_resp_port = resp_q_out.port;
 
 `ifndef SYNTHESIS
-  a_mshr_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(mshr_hit))
-  else $error("txd_l2_bank: two MSHRs hold one line and slot");
   a_resp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resp_q_push |-> resp_q_ready)
   else $error("txd_l2_bank: response queue overflow");
@@ -597,16 +528,9 @@ module txd_l2_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mem_q_in_valid |-> mem_q_in_ready && 32'(mem_q_level) < MSHRS)
   else $error("txd_l2_bank: DRAM request queue overflow");
-  a_mshr_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_alloc |-> mshr_free != '0)
-  else $error("txd_l2_bank: MSHR allocated while all are busy");
-  a_waiter_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (mshr_alloc || mshr_merge) |-> waiter_free_r != '0)
-  else $error("txd_l2_bank: waiter allocated while none is free");
   a_fill_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_take |-> mshr_busy_r[MSHR_W'(i_mem_rd_resp.tag)])
+      fill_take |-> mshr_busy[MSHR_W'(i_mem_rd_resp.tag)])
   else $error("txd_l2_bank: fill for an idle MSHR");
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,6 +17,7 @@ rtl/lib/macros/fakeregfile_32x46.sv
 rtl/lib/macros/fakeregfile_64x64.sv
 rtl/lib/txd_ram_1rw.sv
 rtl/lib/txd_ram_1r1w.sv
+rtl/l2/txd_l2_mshr.sv
 rtl/l2/txd_l2_bank.sv
 rtl/l2/txd_l2.sv
 formal/txd_l2_bank_props.sv

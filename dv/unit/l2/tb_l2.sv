@@ -248,7 +248,7 @@ module tb_l2;
   // Count cycles with a bank out of MSHRs
   for (genvar b = 0; b < L2_BANKS; b++) begin : g_cover
     always @(posedge clk) begin
-      if (rst_n && u_dut.g_bank[b].u_bank.mshr_busy_r == '1) mshr_full_cycles++;
+      if (rst_n && u_dut.g_bank[b].u_bank.mshr_busy == '1) mshr_full_cycles++;
     end
   end
 
