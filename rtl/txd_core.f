@@ -40,6 +40,7 @@ rtl/ctrl/txd_commit_seq.sv
 rtl/ctrl/txd_counters.sv
 rtl/ctrl/txd_ctrl.sv
 rtl/ctrl/txd_ctrl_axil.sv
+rtl/ctrl/txd_ctrl_slot_regs.sv
 rtl/ctrl/txd_ctrl_regs.sv
 rtl/ctrl/txd_version_mgr.sv
 rtl/fcm/txd_ctx_sweep_ram.sv

@@ -21,11 +21,11 @@ module txd_ctrl_regs
     output logic                     o_rd_err,
 
     // Variant register window
-    output logic                     o_ext_wr_valid,
-    input  logic                     i_ext_wr_ok,
-    output logic                     o_ext_rd_valid,
-    input  logic                     i_ext_rd_mapped,
-    input  logic [  AXIL_DATA_W-1:0] i_ext_rd_data,
+    output logic                   o_ext_wr_valid,
+    input  logic                   i_ext_wr_ok,
+    output logic                   o_ext_rd_valid,
+    input  logic                   i_ext_rd_mapped,
+    input  logic [AXIL_DATA_W-1:0] i_ext_rd_data,
 
     // Status sources
     input logic        i_ready,
@@ -77,12 +77,7 @@ module txd_ctrl_regs
   localparam int CCNT_CLUSTER_W = $clog2(CCNT_MAX_CLUSTERS);
   localparam int CCNT_REGION_W = CCNT_CLUSTER_LSB + CCNT_CLUSTER_W;
   localparam int PROFILE_COUNT_LSB = MAX_FLOW_GROUPS * GROUP_W;
-  localparam int DATA_BYTES = AXIL_DATA_W / 8;
-  localparam logic [31:0] WORD_ALIGN_MASK = 32'hFFFF_FFFC;
   localparam logic [31:0] LINE_ALIGN_MASK = 32'hFFFF_FFC0;
-
-  typedef logic [AXIL_DATA_W-1:0] reg_word_t;
-  typedef logic [DATA_BYTES-1:0] reg_strb_t;
 
   typedef enum logic [2:0] {
     AREA_NONE,
@@ -132,100 +127,41 @@ module txd_ctrl_regs
     return d;
   endfunction
 
-  // Byte-strobed update of a register word
-  function automatic reg_word_t merge(input reg_word_t old, input reg_word_t data,
-                                      input reg_strb_t strb);
-    reg_word_t word;
-    for (int b = 0; b < DATA_BYTES; b++) begin
-      word[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
-    end
-    return word;
-  endfunction
+  decode_t                     wr_dec;
+  decode_t                     rd_dec;
+  logic      [   NUM_INTS-1:0] wr_masked;
+  logic                        wr_slot_free;
+  logic                        wr_ok;
+  logic                        commit_ok;
+  logic                        flow_adj_ok;
+  logic                        ctx_flows_ok;
+  logic                        profile_ok;
 
-  // Register image of a group descriptor field
-  function automatic reg_word_t group_image(input group_desc_t gd, input logic [5:0] field);
-    reg_word_t word;
-    word = '0;
-    for (int r = 1; r < HOT_ROWS; r++) begin
-      if (32'(field) == GD_HOT_STATE + 4 * (r - 1)) begin
-        word[STATE_W-1:0] = gd.hot_state[r];
-        word[HOT_STATE_VALID] = gd.hot_valid[r];
-      end
-    end
-    case (32'(field))
-      GD_HOT_KEY: begin
-        for (int r = 0; r < HOT_ROWS; r++) begin
-          word[HOT_KEY_STRIDE*r+:CLASS_W] = gd.hot_key[r];
-        end
-      end
-      GD_TBL_BASE_LO: word = gd.table_base[31:0];
-      GD_TBL_BASE_HI: word[ADDR_W-33:0] = gd.table_base[ADDR_W-1:32];
-      GD_TBL_CFG: begin
-        word[STATE_BITS_W-1:0] = gd.state_bits;
-        word[8+:ROW_SHIFT_W]   = gd.row_shift;
-        word[16+:L1_BANK_W]    = gd.base_hash;
-      end
-      GD_START_STATE: word[STATE_W-1:0] = gd.start_state;
-      GD_CLASS_MAP_LO: word = gd.class_map[31:0];
-      GD_CLASS_MAP_HI: word[ADDR_W-33:0] = gd.class_map[ADDR_W-1:32];
-      GD_MATCH_BASE_LO: word = gd.match_base[31:0];
-      GD_MATCH_BASE_HI: word[ADDR_W-33:0] = gd.match_base[ADDR_W-1:32];
-      default: ;
-    endcase
-    return word;
-  endfunction
+  reg_word_t                   group_word;
+  reg_word_t                   profile_word;
+  logic      [           31:0] byte_limit_r;
+  logic      [            5:0] warp_threshold_r;
+  logic      [           15:0] oldest_bound_r;
+  addr_t                       ctx_base_r;
+  logic      [CTX_FLOWS_W-1:0] ctx_flows_r;
+  logic                        ctx_locked_r;
+  logic      [   NUM_INTS-1:0] int_status_r;
+  logic      [   NUM_INTS-1:0] int_enable_r;
+  logic      [   NUM_INTS-1:0] int_set;
+  logic      [   NUM_INTS-1:0] int_clear;
+  logic                        commit_err_r;
+  logic                        commit_start_r;
+  logic                        commit_slot_r;
+  logic                        flow_adj_r;
+  logic                        flow_adj_slot_r;
+  flow_id_t                    err_flow_r;
+  logic                        err_flow_valid_r;
 
-  // Reset key of a hot row
-  // Keys within a slot are even in slot 0 and odd in slot 1, and differ by at least two,
-  // so classes 0 and 1 of every row of one slot land in different banks.
-  function automatic class_t hot_key_reset(input int slot, input int group, input int row);
-    return class_t'(2 * (HOT_ROWS * group + row) + slot);
-  endfunction
-
-  function automatic reg_word_t profile_image(input profile_t prof);
-    reg_word_t word;
-    word = '0;
-    word[PROFILE_COUNT_LSB-1:0] = prof.groups;
-    word[PROFILE_COUNT_LSB+:3] = prof.count;
-    return word;
-  endfunction
-
-  decode_t                       wr_dec;
-  decode_t                       rd_dec;
-  logic        [   NUM_INTS-1:0] wr_masked;
-  logic                          wr_slot_free;
-  logic                          wr_ok;
-  logic                          commit_ok;
-  logic                          flow_adj_ok;
-  logic                          ctx_flows_ok;
-  logic                          profile_ok;
-
-  group_desc_t                   group_r          [NUM_VSLOTS][  NUM_GROUPS];
-  bank_hash_t                    base_hash_r      [NUM_VSLOTS][  NUM_GROUPS];
-  profile_t                      profile_r        [NUM_VSLOTS][NUM_PROFILES];
-  logic        [           31:0] byte_limit_r;
-  logic        [            5:0] warp_threshold_r;
-  logic        [           15:0] oldest_bound_r;
-  addr_t                         ctx_base_r;
-  logic        [CTX_FLOWS_W-1:0] ctx_flows_r;
-  logic                          ctx_locked_r;
-  logic        [   NUM_INTS-1:0] int_status_r;
-  logic        [   NUM_INTS-1:0] int_enable_r;
-  logic        [   NUM_INTS-1:0] int_set;
-  logic        [   NUM_INTS-1:0] int_clear;
-  logic                          commit_err_r;
-  logic                          commit_start_r;
-  logic                          commit_slot_r;
-  logic                          flow_adj_r;
-  logic                          flow_adj_slot_r;
-  flow_id_t                      err_flow_r;
-  logic                          err_flow_valid_r;
-
-  reg_word_t                     rd_word;
-  logic                          rd_mapped;
-  logic                          rd_valid_r;
-  reg_word_t                     rd_data_r;
-  logic                          rd_err_r;
+  reg_word_t                   rd_word;
+  logic                        rd_mapped;
+  logic                        rd_valid_r;
+  reg_word_t                   rd_data_r;
+  logic                        rd_err_r;
 
   // Decode the write
   assign wr_dec = decode(i_wr_addr);
@@ -323,123 +259,28 @@ module txd_ctrl_regs
     end
   end
 
-  // Group descriptors of free slots
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < NUM_VSLOTS; s++) begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          group_r[s][g] <= '0;
-          for (int r = 0; r < HOT_ROWS; r++) begin
-            group_r[s][g].hot_key[r] <= hot_key_reset(s, g, r);
-          end
-        end
-      end
-    end else if (i_wr_valid && wr_ok && wr_dec.area == AREA_GROUP) begin
-      for (int s = 0; s < NUM_VSLOTS; s++) begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          if (wr_dec.slot == 1'(s) && wr_dec.group == GROUP_W'(g)) begin
-            case (32'(wr_dec.field))
-              GD_TBL_BASE_LO: begin
-                group_r[s][g].table_base[31:0] <=
-                    merge(group_r[s][g].table_base[31:0], i_wr_data, i_wr_strb) & WORD_ALIGN_MASK;
-              end
-              GD_TBL_BASE_HI: begin
-                if (i_wr_strb[0]) group_r[s][g].table_base[ADDR_W-1:32] <= i_wr_data[7:0];
-              end
-              GD_TBL_CFG: begin
-                if (i_wr_strb[0]) group_r[s][g].state_bits <= i_wr_data[STATE_BITS_W-1:0];
-                if (i_wr_strb[1]) group_r[s][g].row_shift <= i_wr_data[8+:ROW_SHIFT_W];
-              end
-              GD_START_STATE: begin
-                if (i_wr_strb[0]) group_r[s][g].start_state[7:0] <= i_wr_data[7:0];
-                if (i_wr_strb[1]) group_r[s][g].start_state[15:8] <= i_wr_data[15:8];
-                if (i_wr_strb[2]) group_r[s][g].start_state[23:16] <= i_wr_data[23:16];
-              end
-              GD_CLASS_MAP_LO: begin
-                group_r[s][g].class_map[31:0] <=
-                    merge(group_r[s][g].class_map[31:0], i_wr_data, i_wr_strb) & LINE_ALIGN_MASK;
-              end
-              GD_CLASS_MAP_HI: begin
-                if (i_wr_strb[0]) group_r[s][g].class_map[ADDR_W-1:32] <= i_wr_data[7:0];
-              end
-              GD_MATCH_BASE_LO: begin
-                group_r[s][g].match_base[31:0] <=
-                    merge(group_r[s][g].match_base[31:0], i_wr_data, i_wr_strb) & WORD_ALIGN_MASK;
-              end
-              GD_MATCH_BASE_HI: begin
-                if (i_wr_strb[0]) group_r[s][g].match_base[ADDR_W-1:32] <= i_wr_data[7:0];
-              end
-              GD_HOT_KEY: begin
-                for (int r = 0; r < HOT_ROWS; r++) begin
-                  if (i_wr_strb[r]) begin
-                    group_r[s][g].hot_key[r] <= i_wr_data[HOT_KEY_STRIDE*r+:CLASS_W];
-                  end
-                end
-              end
-              default: ;
-            endcase
-            for (int r = 1; r < HOT_ROWS; r++) begin
-              if (32'(wr_dec.field) == GD_HOT_STATE + 4 * (r - 1)) begin
-                if (i_wr_strb[0]) group_r[s][g].hot_state[r][7:0] <= i_wr_data[7:0];
-                if (i_wr_strb[1]) group_r[s][g].hot_state[r][15:8] <= i_wr_data[15:8];
-                if (i_wr_strb[2]) group_r[s][g].hot_state[r][23:16] <= i_wr_data[23:16];
-                if (i_wr_strb[3]) group_r[s][g].hot_valid[r] <= i_wr_data[HOT_STATE_VALID];
-              end
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Hash the table bases one cycle behind, while the slot is still free
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < NUM_VSLOTS; s++) begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          base_hash_r[s][g] <= '0;
-        end
-      end
-    end else begin
-      for (int s = 0; s < NUM_VSLOTS; s++) begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          base_hash_r[s][g] <= line_hash(group_r[s][g].table_base[ADDR_W-1:LINE_OFFSET_W]);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NUM_VSLOTS; s++) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        o_group_desc[s][g] = group_r[s][g];
-        o_group_desc[s][g].base_hash = base_hash_r[s][g];
-      end
-    end
-  end
-
-  // Profiles of free slots
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < NUM_VSLOTS; s++) begin
-        for (int p = 0; p < NUM_PROFILES; p++) begin
-          profile_r[s][p] <= '0;
-        end
-      end
-    end else if (i_wr_valid && wr_ok && wr_dec.area == AREA_PROFILE) begin
-      for (int s = 0; s < NUM_VSLOTS; s++) begin
-        for (int p = 0; p < NUM_PROFILES; p++) begin
-          if (wr_dec.slot == 1'(s) && wr_dec.profile == PROFILE_W'(p)) begin
-            if (i_wr_strb[0]) profile_r[s][p].groups[1:0] <= i_wr_data[7:0];
-            if (i_wr_strb[1]) profile_r[s][p].groups[3:2] <= i_wr_data[15:8];
-            if (i_wr_strb[2]) profile_r[s][p].count <= i_wr_data[PROFILE_COUNT_LSB+:3];
-          end
-        end
-      end
-    end
-  end
-
-  assign o_profile = profile_r;
+  // Group descriptors and profiles of the two slots
+  txd_ctrl_slot_regs u_slot_regs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_group_wr    (i_wr_valid && wr_ok && wr_dec.area == AREA_GROUP),
+      .i_profile_wr  (i_wr_valid && wr_ok && wr_dec.area == AREA_PROFILE),
+      .i_wr_slot     (wr_dec.slot),
+      .i_wr_group    (wr_dec.group),
+      .i_wr_field    (wr_dec.field),
+      .i_wr_profile  (wr_dec.profile),
+      .i_wr_data     (i_wr_data),
+      .i_wr_strb     (i_wr_strb),
+      .i_rd_slot     (rd_dec.slot),
+      .i_rd_group    (rd_dec.group),
+      .i_rd_field    (rd_dec.field),
+      .i_rd_profile  (rd_dec.profile),
+      .o_group_word  (group_word),
+      .o_profile_word(profile_word),
+      .i_slot_state  (i_slot_state),
+      .o_group_desc  (o_group_desc),
+      .o_profile     (o_profile)
+  );
 
   // Interrupt status
   always_comb begin
@@ -549,8 +390,8 @@ module txd_ctrl_regs
           end
         end
       end
-      AREA_GROUP: rd_word = group_image(o_group_desc[rd_dec.slot][rd_dec.group], rd_dec.field);
-      AREA_PROFILE: rd_word = profile_image(profile_r[rd_dec.slot][rd_dec.profile]);
+      AREA_GROUP: rd_word = group_word;
+      AREA_PROFILE: rd_word = profile_word;
       AREA_EXT: begin
         rd_word   = i_ext_rd_data;
         rd_mapped = i_ext_rd_mapped;
@@ -590,29 +431,6 @@ module txd_ctrl_regs
   assign o_flow_adj_slot = flow_adj_slot_r;
 
 `ifndef SYNTHESIS
-  // Slot registers change only while the slot is free
-  for (genvar s = 0; s < NUM_VSLOTS; s++) begin : g_slot_check
-    logic in_use;
-    logic [NUM_GROUPS*$bits(group_desc_t)-1:0] groups_flat;
-    logic [NUM_PROFILES*$bits(profile_t)-1:0] profiles_flat;
-    assign in_use = (i_slot_state[s] != SLOT_FREE);
-    for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-      assign groups_flat[g*$bits(group_desc_t)+:$bits(group_desc_t)] = group_r[s][g];
-    end
-    for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_profile
-      assign profiles_flat[p*$bits(profile_t)+:$bits(profile_t)] = profile_r[s][p];
-    end
-    a_slot_frozen :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) in_use && $past(
-        in_use
-    ) |-> $stable(
-        groups_flat
-    ) && $stable(
-        profiles_flat
-    ))
-    else $error("txd_ctrl_regs: slot %0d registers written while in use", s);
-  end
-
   // Context layout fixed once committed
   a_ctx_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_locked_r && $past(
