@@ -65,12 +65,10 @@ module txd_l2
   // Port side of the response crossbar
   logic [L2_BANKS-1:0] port_bank_req[L2_PORTS];
   logic [L2_BANKS-1:0] port_bank_grant[L2_PORTS];
-  logic [L2_BANKS-1:0] port_bank_pick[L2_PORTS];
   bank_idx_t port_bank_idx[L2_PORTS];
   logic [L2_PORTS-1:0] port_any;
-  logic [L2_PORTS-1:0] port_lock_r;
-  bank_idx_t port_lock_bank_r[L2_PORTS];
-  bank_idx_t port_sel[L2_PORTS];
+  logic [L2_PORTS-1:0] port_ready;
+  l2_resp_t port_resp[L2_PORTS];
 
   logic init_done_r;
   logic sweep_done_r;
@@ -169,36 +167,35 @@ module txd_l2
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_req      (port_bank_req[p]),
-        .i_advance  (o_resp_valid[p] && i_resp_ready[p]),
+        .i_advance  (port_any[p] && port_ready[p]),
         .o_grant    (port_bank_grant[p]),
         .o_grant_idx(port_bank_idx[p]),
         .o_valid    (port_any[p])
     );
 
-    assign port_sel[p] = port_lock_r[p] ? port_lock_bank_r[p] : port_bank_idx[p];
-    assign port_bank_pick[p] = port_lock_r[p] ? (L2_BANKS'(1) << port_lock_bank_r[p]) :
-        port_bank_grant[p];
-    assign o_resp_valid[p] = port_any[p];
-    assign o_resp[p] = bank_resp[port_sel[p]];
+    assign port_resp[p] = bank_resp[port_bank_idx[p]];
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        port_lock_r[p] <= 1'b0;
-      end else begin
-        port_lock_r[p] <= o_resp_valid[p] && !i_resp_ready[p];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      port_lock_bank_r[p] <= port_sel[p];
-    end
+    // Register the response of each port. The crossbar of eight banks and the
+    // wires to the cluster each take most of a cycle at full size.
+    txd_pipe_reg #(
+        .WIDTH($bits(l2_resp_t))
+    ) u_out_reg (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_in_valid (port_any[p]),
+        .o_in_ready (port_ready[p]),
+        .i_in_data  (port_resp[p]),
+        .o_out_valid(o_resp_valid[p]),
+        .i_out_ready(i_resp_ready[p]),
+        .o_out_data (o_resp[p])
+    );
   end
 
   always_comb begin
     for (int b = 0; b < L2_BANKS; b++) begin
       bank_resp_ready[b] = 1'b0;
       for (int p = 0; p < L2_PORTS; p++) begin
-        if (port_bank_pick[p][b] && i_resp_ready[p]) bank_resp_ready[b] = 1'b1;
+        if (port_bank_grant[p][b] && port_ready[p]) bank_resp_ready[b] = 1'b1;
       end
     end
   end
@@ -227,7 +224,7 @@ module txd_l2
     else $error("txd_l2: response changed while stalled");
     a_pick_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_resp_valid[p] |-> |(port_bank_pick[p] & port_bank_req[p]))
+        port_any[p] |-> |(port_bank_grant[p] & port_bank_req[p]))
     else $error("txd_l2: response taken from an empty bank");
   end
   a_no_ready_in_reset :
