@@ -191,7 +191,7 @@ Memory hierarchy
 
 An L1 bank is 1 KiB, two-way, with eight sets of 64-byte lines, tags in flops and data in one single-port RAM. A fill write has priority over the reads of its bank, and the reads it displaces lose. The tables are read-only to the block, so no line is ever dirty.
 
-L1 MSHRs send line requests to the L2 bank selected by the line address. An L2 bank looks up its tags once per cycle, returns 512-bit lines to the requester and, on a miss, allocates one of its 16 MSHRs, merging requests for the same line from every cluster, the match unit and the commit sequencer. The AXI master issues single-beat 64-byte reads from a pool of 128 read tags that the L2 banks share with the flow context manager, with a few tags reserved for contexts so that neither side starves. Reads with different IDs may return in any order. Contexts bypass the L2.
+L1 MSHRs send line requests to the L2 bank selected by the line address. An L2 bank looks up its tags once per cycle, returns 512-bit lines to the requester and, on a miss, allocates one of its 16 MSHRs, merging requests for the same line from every cluster, the match unit and the commit sequencer. The response of each requester passes a register behind the crossbar of the eight banks, so that neither the crossbar nor the wires to the requester share a cycle with the bank. The AXI master issues single-beat 64-byte reads from a pool of 128 read tags that the L2 banks share with the flow context manager, with a few tags reserved for contexts so that neither side starves. Reads with different IDs may return in any order. Contexts bypass the L2.
 
 Every L1 and L2 tag carries the version slot of the request that filled it, and a line of one slot never hits for the other.
 
