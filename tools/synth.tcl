@@ -115,7 +115,8 @@ report_check_types -max_slew -max_capacitance -max_fanout > $out_dir/checks.txt
 
 # Time every bit at the border of each kept unit over the whole netlist: an
 # input by the loads inside the unit, an output by its driver and the loads
-# outside. A bit that no clock reaches is written as untimed.
+# outside. A bit that no clock reaches is written as untimed, and the units
+# left after 20 minutes as skipped.
 proc border_slack {net place side} {
   set worst 1e30
   foreach pin [get_pins -quiet -of_objects $net] {
@@ -147,8 +148,13 @@ close $places
 set borders [open $out_dir/borders.txt w]
 puts $borders "# unit side bits untimed worst_slack worst_bit"
 set border_worst {}
+set border_start [clock seconds]
 dict for {unit unit_list} $unit_places {
   foreach {side pattern} {in i_* out o_*} {
+    if {[clock seconds] - $border_start > 1200} {
+      puts $borders "$unit $side skipped"
+      continue
+    }
     set bits 0
     set untimed 0
     set worst 1e30
@@ -177,7 +183,7 @@ dict for {unit unit_list} $unit_places {
 close $borders
 
 # The worst whole path through the border of each unit that misses the
-# clock, one for each unit, within a time limit
+# clock, one for each unit, each within a time limit
 set border_paths [open $out_dir/border_paths.txt w]
 close $border_paths
 set border_start [clock seconds]

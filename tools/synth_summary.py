@@ -165,6 +165,9 @@ def read_borders(path):
             if line.startswith("#") or not line.strip():
                 continue
             words = line.split()
+            if len(words) == 3 and words[2] == "skipped":
+                borders[(words[0], words[1])] = dict(bits=None, untimed=None, slack=None, bit=None)
+                continue
             if len(words) != 6:
                 sys.exit(f"synth_summary: cannot read the line {line!r} of {path}")
             unit, side, bits, untimed, worst, bit = words
@@ -367,6 +370,10 @@ def main():
             border = borders.get((unit, side))
             if border is None:
                 sys.exit(f"synth_summary: no border report of {unit} ({side})")
+            if border["bits"] is None:
+                lines.append(f"  {unit:<20} {side:<4} {'':>7} {'':>8} {'skipped':>9}  not timed over the whole netlist: "
+                             "the border report ran out of its time")
+                continue
             if border["bits"] == 0:
                 lines.append(f"  {unit:<20} {side:<4} {0:>7} {'':>8} {'':>9} {'':>9} {'':>6}  no place of the unit kept")
                 continue
@@ -404,7 +411,10 @@ def main():
     untimed = [(unit, side, b) for (unit, side), b in sorted(borders.items()) if b["untimed"]]
     for unit, side, b in untimed:
         lines.append(f"  {unit} {side}: {b['untimed']:,} of {b['bits']:,} border bits reach no clocked end or start")
-    if not untimed:
+    skipped = [(unit, side) for (unit, side), b in sorted(borders.items()) if b["bits"] is None]
+    for unit, side in skipped:
+        lines.append(f"  {unit} {side}: whole paths through this border, because the border report ran out of time")
+    if not untimed and not skipped:
         lines.append("  Every other border bit of the kept units is timed")
     lines.append("")
 
