@@ -114,21 +114,27 @@ report_checks -path_count 10 > $out_dir/paths.txt
 report_check_types -max_slew -max_capacitance -max_fanout > $out_dir/checks.txt
 
 # Time every bit at the border of each kept unit over the whole netlist: an
-# input by the loads inside the unit, an output by its driver and the loads
-# outside. A bit that no clock reaches is written as untimed, and the units
-# left after 20 minutes as skipped.
+# input by its loads inside the unit, an output by its loads outside. A bit
+# that no clock reaches is written as untimed, and the units left after 20
+# minutes as skipped.
 proc border_slack {net place side} {
-  set worst 1e30
+  set loads {}
+  set drivers {}
   foreach pin [get_pins -quiet -of_objects $net] {
-    set name [get_full_name $pin]
-    set inside [string equal -length [string length $place/] $name $place/]
-    set direction [get_property $pin direction]
-    if {$side eq "in" && !($inside && $direction eq "input")} {
-      continue
+    set inside [string equal -length [string length $place/] [get_full_name $pin] $place/]
+    if {[get_property $pin direction] ne "input"} {
+      lappend drivers $pin
+    } elseif {$inside == ($side eq "in")} {
+      lappend loads $pin
     }
-    if {$side eq "out" && $inside && $direction eq "input"} {
-      continue
-    }
+  }
+
+  # An output that only ports of the top read is timed at its driver
+  if {[llength $loads] == 0 && $side eq "out"} {
+    set loads $drivers
+  }
+  set worst 1e30
+  foreach pin $loads {
     set slack [get_property $pin slack_max]
     if {$slack < $worst} {
       set worst $slack
