@@ -167,6 +167,10 @@ dict for {unit unit_list} $unit_places {
     set worst_net none
     foreach place $unit_list {
       foreach net [get_nets -quiet $place/$pattern] {
+        # The clock is not a data path, and the reset is cut before placement
+        if {[regexp {/i_(clk|rst_n)$} [get_full_name $net]]} {
+          continue
+        }
         incr bits
         set slack [border_slack $net $place $side]
         if {$slack >= 1e29} {
