@@ -9,23 +9,19 @@ module fakeram7_64x256 (
     output logic [255:0] rd_out
 );
 
-  logic [255:0] mem[64];
-
-  // Write the addressed word
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-  end
-
-  // The output is only defined after a read, so idle and write cycles
-  // leave it unknown
-  always_ff @(posedge clk) begin
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end else begin
-      rd_out <= 'x;
-    end
-  end
+  txd_macro_model #(
+      .WIDTH(256),
+      .DEPTH(64)
+  ) u_model (
+      .i_wclk (clk),
+      .i_rclk (clk),
+      .i_we   (ce_in && we_in),
+      .i_waddr(addr_in),
+      .i_wdata(wd_in),
+      .i_wmask('1),
+      .i_re   (ce_in && !we_in),
+      .i_raddr(addr_in),
+      .o_rdata(rd_out)
+  );
 
 endmodule

@@ -12,23 +12,19 @@ module fakeregfile_64x64 (
     output logic [63:0] rdata_out
 );
 
-  logic [63:0] mem[64];
-
-  // Write the bits under the mask
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // A read of the word being written, and the output after an idle cycle,
-  // are unknown
-  always_ff @(posedge rclk) begin
-    if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
-      rdata_out <= mem[raddr_in];
-    end else begin
-      rdata_out <= 'x;
-    end
-  end
+  txd_macro_model #(
+      .WIDTH(64),
+      .DEPTH(64)
+  ) u_model (
+      .i_wclk (wclk),
+      .i_rclk (rclk),
+      .i_we   (wen_in),
+      .i_waddr(waddr_in),
+      .i_wdata(wdata_in),
+      .i_wmask(wmask_in),
+      .i_re   (ren_in),
+      .i_raddr(raddr_in),
+      .o_rdata(rdata_out)
+  );
 
 endmodule
