@@ -17,7 +17,7 @@ ci: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D TXD_NUM_CLUSTERS=1 -D TXD_L2_BANK_KIB=1 -G PORT_W=1 -G WAITERS=4 -G RESP_DEPTH=2 --top txd_l2_bank txd_pkg.sv txd_fifo.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram_32x46.sv fakeram_512x8.sv txd_ram_1rw.sv txd_l2_bank.sv txd_l2_bank_props.sv
+read_slang -D FORMAL -D SYNTHESIS -D TXD_NUM_CLUSTERS=1 -D TXD_L2_BANK_KIB=1 -G PORT_W=1 -G WAITERS=4 -G RESP_DEPTH=2 --top txd_l2_bank txd_pkg.sv txd_fifo.sv txd_macro_model.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram_32x46.sv fakeram_512x8.sv txd_ram_1rw.sv txd_l2_bank.sv txd_l2_bank_props.sv
 prep -top txd_l2_bank
 flatten
 cutpoint t:$mem_v2 n:*u_data_ram* %i
@@ -30,6 +30,7 @@ setundef -undriven -anyseq
 txd_pkg.sv ../build/formal/pkg/txd_pkg.sv
 ../rtl/pkg/txd_config.svh
 ../rtl/lib/txd_fifo.sv
+../rtl/lib/txd_macro_model.sv
 ../rtl/lib/macros/fakeram7_2048x39.sv
 ../rtl/lib/macros/fakeram7_256x256.sv
 ../rtl/lib/macros/fakeram7_256x32.sv
