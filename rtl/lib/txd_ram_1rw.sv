@@ -3,6 +3,8 @@
 module txd_ram_1rw #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 256,
+    // Arrays up to this size stay in flops
+    parameter int FLOP_MAX_BITS = 4096,
     localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             i_clk,
@@ -12,9 +14,6 @@ module txd_ram_1rw #(
     input  logic [WIDTH-1:0] i_wdata,
     output logic [WIDTH-1:0] o_rdata
 );
-
-  // Arrays up to this size stay in flops
-  localparam int FLOP_MAX_BITS = 4096;
 
   // Macro kinds: depth, width and area in 0.001 um2
   localparam int NUM_KINDS = 7;

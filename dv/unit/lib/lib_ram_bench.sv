@@ -3,7 +3,8 @@
 module lib_ram_bench #(
     parameter string NAME = "ram",
     parameter bit TWO_PORT = 1'b0,
-    parameter int DEPTH = 16
+    parameter int DEPTH = 16,
+    parameter int FLOP_MAX_BITS = 4096
 ) (
     input  logic i_clk,
     input  logic i_enable,
@@ -24,8 +25,9 @@ module lib_ram_bench #(
 
   if (TWO_PORT) begin : g_1r1w
     txd_ram_1r1w #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH        (WIDTH),
+        .DEPTH        (DEPTH),
+        .FLOP_MAX_BITS(FLOP_MAX_BITS)
     ) u_dut (
         .i_clk  (i_clk),
         .i_we   (we),
@@ -37,8 +39,9 @@ module lib_ram_bench #(
     );
   end else begin : g_1rw
     txd_ram_1rw #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH        (WIDTH),
+        .DEPTH        (DEPTH),
+        .FLOP_MAX_BITS(FLOP_MAX_BITS)
     ) u_dut (
         .i_clk  (i_clk),
         .i_en   (en),

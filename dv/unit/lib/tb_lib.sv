@@ -2,7 +2,7 @@
 
 module tb_lib;
 
-  localparam int BENCHES = 13;
+  localparam int BENCHES = 16;
 
   logic clk;
   logic rst_n;
@@ -25,7 +25,10 @@ module tb_lib;
       "ram_1r1w_d16",
       "ram_1r1w_d5",
       "ram_1rw_d256",
-      "ram_1r1w_d256"
+      "ram_1r1w_d256",
+      "ram_1rw_d32_macro",
+      "ram_1r1w_d32_macro",
+      "ram_1r1w_d64_macro"
   };
 
   // Select the benches
@@ -180,6 +183,42 @@ module tb_lib;
       .i_enable (enable[12]),
       .o_errors (errors[12]),
       .o_covered(covered[12])
+  );
+
+  // Small arrays forced into macros, as the lane storage builds them
+  lib_ram_bench #(
+      .NAME         ("ram_1rw_d32_macro"),
+      .DEPTH        (32),
+      .FLOP_MAX_BITS(0)
+  ) u_ram_1rw_d32_macro (
+      .i_clk    (clk),
+      .i_enable (enable[13]),
+      .o_errors (errors[13]),
+      .o_covered(covered[13])
+  );
+
+  lib_ram_bench #(
+      .NAME         ("ram_1r1w_d32_macro"),
+      .TWO_PORT     (1'b1),
+      .DEPTH        (32),
+      .FLOP_MAX_BITS(0)
+  ) u_ram_1r1w_d32_macro (
+      .i_clk    (clk),
+      .i_enable (enable[14]),
+      .o_errors (errors[14]),
+      .o_covered(covered[14])
+  );
+
+  lib_ram_bench #(
+      .NAME         ("ram_1r1w_d64_macro"),
+      .TWO_PORT     (1'b1),
+      .DEPTH        (64),
+      .FLOP_MAX_BITS(0)
+  ) u_ram_1r1w_d64_macro (
+      .i_clk    (clk),
+      .i_enable (enable[15]),
+      .o_errors (errors[15]),
+      .o_covered(covered[15])
   );
 
   // Generate the clock
