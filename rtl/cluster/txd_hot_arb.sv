@@ -3,29 +3,32 @@
 module txd_hot_arb
   import txd_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic [ NUM_LANES-1:0] i_valid,
-    input  class_t                i_bank       [NUM_LANES],
-    input  hot_addr_t             i_addr       [NUM_LANES],
-    output logic [ HOT_BANKS-1:0] o_bank_valid,
-    output hot_addr_t             o_bank_addr  [HOT_BANKS],
-    output logic [ NUM_LANES-1:0] o_lane_served,
-    output class_t                o_lane_bank  [NUM_LANES]
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic      [NUM_LANES-1:0] i_valid,
+    input  class_t                    i_bank       [NUM_LANES],
+    input  hot_addr_t                 i_addr       [NUM_LANES],
+    output logic      [HOT_BANKS-1:0] o_bank_valid,
+    output hot_addr_t                 o_bank_addr  [HOT_BANKS],
+    output logic      [NUM_LANES-1:0] o_lane_served,
+    output class_t                    o_lane_bank  [NUM_LANES]
 );
 
-  logic      [NUM_LANES-1:0] request      [HOT_BANKS];
-  logic      [NUM_LANES-1:0] grant        [HOT_BANKS];
+  logic      [NUM_LANES-1:0] request       [HOT_BANKS];
+  logic      [NUM_LANES-1:0] grant         [HOT_BANKS];
   logic      [HOT_BANKS-1:0] bank_valid;
-  hot_addr_t                 bank_addr    [HOT_BANKS];
+  hot_addr_t                 bank_addr     [HOT_BANKS];
   logic      [NUM_LANES-1:0] won;
-  logic      [NUM_LANES-1:0] same_word    [NUM_LANES];
+  logic      [NUM_LANES-1:0] same_word     [NUM_LANES];
   logic      [NUM_LANES-1:0] served;
 
+  logic      [   LANE_W-1:0] grant_idx     [HOT_BANKS];
+
   logic      [HOT_BANKS-1:0] bank_valid_r;
-  hot_addr_t                 bank_addr_r  [HOT_BANKS];
+  logic      [   LANE_W-1:0] grant_idx_r   [HOT_BANKS];
+  hot_addr_t                 lane_addr_r   [NUM_LANES];
   logic      [NUM_LANES-1:0] lane_served_r;
-  class_t                    lane_bank_r  [NUM_LANES];
+  class_t                    lane_bank_r   [NUM_LANES];
 
   // Decode bank requests
   always_comb begin
@@ -38,8 +41,7 @@ module txd_hot_arb
 
   // Pick one winner per bank
   for (genvar b = 0; b < HOT_BANKS; b++) begin : g_bank
-    logic [LANE_W-1:0] grant_idx;
-    logic              grant_valid;
+    logic grant_valid;
 
     txd_rr_arb #(
         .N(NUM_LANES)
@@ -49,12 +51,12 @@ module txd_hot_arb
         .i_req      (request[b]),
         .i_advance  (1'b1),
         .o_grant    (grant[b]),
-        .o_grant_idx(grant_idx),
+        .o_grant_idx(grant_idx[b]),
         .o_valid    (grant_valid)
     );
 
     assign bank_valid[b] = grant_valid;
-    assign bank_addr[b]  = i_addr[grant_idx];
+    assign bank_addr[b]  = i_addr[grant_idx[b]];
   end
 
   // Serve every lane that asks for a winner's word
@@ -89,13 +91,24 @@ module txd_hot_arb
     end
   end
 
+  // Select each bank's address after the register
+  // The lane addresses arrive from the address stage of the transition
+  // pipeline and already fan out to the same-word compare, so the winner's
+  // address is picked from a registered copy and each lane drives one more
+  // flop instead of a mux leaf in every bank.
   always_ff @(posedge i_clk) begin
-    bank_addr_r <= bank_addr;
+    grant_idx_r <= grant_idx;
+    lane_addr_r <= i_addr;
     lane_bank_r <= i_bank;
   end
 
+  always_comb begin
+    for (int b = 0; b < HOT_BANKS; b++) begin
+      o_bank_addr[b] = lane_addr_r[grant_idx_r[b]];
+    end
+  end
+
   assign o_bank_valid  = bank_valid_r;
-  assign o_bank_addr   = bank_addr_r;
   assign o_lane_served = lane_served_r;
   assign o_lane_bank   = lane_bank_r;
 

@@ -3,15 +3,15 @@
 module txd_hot_table
   import txd_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic [ NUM_LANES-1:0] i_valid,
-    input  class_t                i_bank     [NUM_LANES],
-    input  hot_addr_t             i_addr     [NUM_LANES],
-    output logic [ NUM_LANES-1:0] o_served,
-    output word_t                 o_word     [NUM_LANES],
-    input  logic                  i_wr_valid,
-    input  hot_wr_t               i_wr
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic      [NUM_LANES-1:0] i_valid,
+    input  class_t                    i_bank    [NUM_LANES],
+    input  hot_addr_t                 i_addr    [NUM_LANES],
+    output logic      [NUM_LANES-1:0] o_served,
+    output word_t                     o_word    [NUM_LANES],
+    input  logic                      i_wr_valid,
+    input  hot_wr_t                   i_wr
 );
 
   localparam int WORD_HIGH_W = CLASS_W - WORD_SEL_W;
@@ -20,7 +20,6 @@ module txd_hot_table
   hot_addr_t                 s3_bank_addr  [HOT_BANKS];
   logic      [NUM_LANES-1:0] s3_served;
   class_t                    s3_lane_bank  [NUM_LANES];
-  logic      [NUM_LANES-1:0] s4_served_r;
   class_t                    s4_lane_bank_r[NUM_LANES];
   word_t                     bank_word     [HOT_BANKS];
 
@@ -69,7 +68,8 @@ module txd_hot_table
 
     txd_ram_1r1w #(
         .WIDTH(WORD_W),
-        .DEPTH(HOT_DEPTH)
+        .DEPTH(HOT_DEPTH),
+        .FLOP_MAX_BITS(0)
     ) u_ram (
         .i_clk  (i_clk),
         .i_we   (wr_en),
@@ -89,15 +89,7 @@ module txd_hot_table
 `endif
   end
 
-  // Carry lane records into the response stage
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s4_served_r <= '0;
-    end else begin
-      s4_served_r <= s3_served;
-    end
-  end
-
+  // Carry the lane banks into the response stage
   always_ff @(posedge i_clk) begin
     s4_lane_bank_r <= s3_lane_bank;
   end
@@ -109,7 +101,10 @@ module txd_hot_table
     end
   end
 
-  assign o_served = s4_served_r;
+  // Send the served flags a stage early
+  // They fan out to all 32 lanes of the transition pipeline, which registers
+  // them on its own side of the border for the response stage.
+  assign o_served = s3_served;
 
 `ifndef SYNTHESIS
   a_part_range :

@@ -6,34 +6,34 @@ module txd_xpipe
 #(
     parameter int CLUSTER_ID = 0
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic     [NUM_LANES-1:0] i_issue_valid,
-    input  issue_t                   i_issue         [NUM_LANES],
-    input  hot_desc_t                i_hot_desc      [NUM_VSLOTS][NUM_GROUPS],
-    output logic     [NUM_LANES-1:0] o_hot_valid,
-    output class_t                   o_hot_bank      [NUM_LANES],
-    output hot_addr_t                o_hot_addr      [NUM_LANES],
-    input  logic     [NUM_LANES-1:0] i_hot_served,
-    input  word_t                    i_hot_word      [NUM_LANES],
-    output logic     [NUM_LANES-1:0] o_result_valid,
-    output result_t                  o_result        [NUM_LANES],
-    output logic     [NUM_LANES-1:0] o_wake_valid,
-    input  logic     [NUM_LANES-1:0] i_wake_ready,
-    output wake_t                    o_wake          [NUM_LANES],
-    output logic     [NUM_LANES-1:0] o_wake_load,
-    output entry_t                   o_wake_load_entry[NUM_LANES],
-    output logic                     o_l2_req_valid,
-    input  logic                     i_l2_req_ready,
-    output l2_req_t                  o_l2_req,
-    input  logic                     i_l2_resp_valid,
-    output logic                     o_l2_resp_ready,
-    input  l2_resp_t                 i_l2_resp,
-    input  logic                     i_l1_clear,
-    input  logic                     i_l1_clear_slot,
-    output logic     [          7:0] o_stat_losers,
-    output logic     [          7:0] o_stat_misses,
-    output logic                     o_stat_mshr_full
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic      [NUM_LANES-1:0] i_issue_valid,
+    input  issue_t                    i_issue          [ NUM_LANES],
+    input  hot_desc_t                 i_hot_desc       [NUM_VSLOTS][NUM_GROUPS],
+    output logic      [NUM_LANES-1:0] o_hot_valid,
+    output class_t                    o_hot_bank       [ NUM_LANES],
+    output hot_addr_t                 o_hot_addr       [ NUM_LANES],
+    input  logic      [NUM_LANES-1:0] i_hot_served,
+    input  word_t                     i_hot_word       [ NUM_LANES],
+    output logic      [NUM_LANES-1:0] o_result_valid,
+    output result_t                   o_result         [ NUM_LANES],
+    output logic      [NUM_LANES-1:0] o_wake_valid,
+    input  logic      [NUM_LANES-1:0] i_wake_ready,
+    output wake_t                     o_wake           [ NUM_LANES],
+    output logic      [NUM_LANES-1:0] o_wake_load,
+    output entry_t                    o_wake_load_entry[ NUM_LANES],
+    output logic                      o_l2_req_valid,
+    input  logic                      i_l2_req_ready,
+    output l2_req_t                   o_l2_req,
+    input  logic                      i_l2_resp_valid,
+    output logic                      o_l2_resp_ready,
+    input  l2_resp_t                  i_l2_resp,
+    input  logic                      i_l1_clear,
+    input  logic                      i_l1_clear_slot,
+    output logic      [          7:0] o_stat_losers,
+    output logic      [          7:0] o_stat_misses,
+    output logic                      o_stat_mshr_full
 );
 
   localparam int SET_W = $clog2(L1_SETS);
@@ -42,48 +42,49 @@ module txd_xpipe
 
   // Address stage outputs
   logic          [ NUM_LANES-1:0] s2_valid;
-  entry_t                         s2_entry       [NUM_LANES];
-  line_addr_t                     s2_line        [NUM_LANES];
-  logic          [WORD_SEL_W-1:0] s2_word        [NUM_LANES];
-  logic                           s2_slot        [NUM_LANES];
-  bank_hash_t                     s2_bank        [NUM_LANES];
+  entry_t                         s2_entry        [NUM_LANES];
+  line_addr_t                     s2_line         [NUM_LANES];
+  logic          [WORD_SEL_W-1:0] s2_word         [NUM_LANES];
+  logic                           s2_slot         [NUM_LANES];
+  bank_hash_t                     s2_bank         [NUM_LANES];
   logic          [ NUM_LANES-1:0] s2_hot;
   logic          [ NUM_LANES-1:0] s2_class_err;
   logic          [ NUM_LANES-1:0] s2_l1_valid;
 
   // Arbitration stage outputs
   logic          [  L1_BANKS-1:0] s3_bank_valid;
-  line_addr_t                     s3_bank_line   [ L1_BANKS];
-  logic          [WORD_SEL_W-1:0] s3_bank_word   [ L1_BANKS];
-  logic                           s3_bank_slot   [ L1_BANKS];
+  line_addr_t                     s3_bank_line    [ L1_BANKS];
+  logic          [WORD_SEL_W-1:0] s3_bank_word    [ L1_BANKS];
+  logic                           s3_bank_slot    [ L1_BANKS];
   logic          [ NUM_LANES-1:0] s3_l1_valid;
   logic          [ NUM_LANES-1:0] s3_valid;
   logic          [ NUM_LANES-1:0] s3_hot_r;
   logic          [ NUM_LANES-1:0] s3_class_err_r;
   logic          [ NUM_LANES-1:0] s3_served;
-  entry_t                         s3_entry       [NUM_LANES];
-  bank_hash_t                     s3_bank        [NUM_LANES];
+  entry_t                         s3_entry        [NUM_LANES];
+  bank_hash_t                     s3_bank         [NUM_LANES];
 
   // Response stage
   logic          [ NUM_LANES-1:0] s4_valid_r;
   logic          [ NUM_LANES-1:0] s4_served_r;
   logic          [ NUM_LANES-1:0] s4_hot_r;
+  logic          [ NUM_LANES-1:0] s4_hot_served_r;
   logic          [ NUM_LANES-1:0] s4_class_err_r;
-  word_t                          s4_word        [NUM_LANES];
-  entry_t                         s4_entry_r     [NUM_LANES];
-  bank_hash_t                     s4_bank_r      [NUM_LANES];
-  step_outcome_e                  s4_bank_outcome[ L1_BANKS];
-  logic          [ L1_MSHR_W-1:0] s4_bank_mshr   [ L1_BANKS];
-  logic          [WORD_SEL_W-1:0] s4_bank_sel    [ L1_BANKS];
-  word_t                          s4_bank_word   [ L1_BANKS];
-  step_outcome_e                  s4_outcome     [NUM_LANES];
+  word_t                          s4_word         [NUM_LANES];
+  entry_t                         s4_entry_r      [NUM_LANES];
+  bank_hash_t                     s4_bank_r       [NUM_LANES];
+  step_outcome_e                  s4_bank_outcome [ L1_BANKS];
+  logic          [ L1_MSHR_W-1:0] s4_bank_mshr    [ L1_BANKS];
+  logic          [WORD_SEL_W-1:0] s4_bank_sel     [ L1_BANKS];
+  word_t                          s4_bank_word    [ L1_BANKS];
+  step_outcome_e                  s4_outcome      [NUM_LANES];
   logic          [ NUM_LANES-1:0] s4_park;
   logic          [ NUM_LANES-1:0] s4_lost;
-  logic          [ L1_MSHR_W-1:0] s4_park_id     [NUM_LANES];
-  logic          [WORD_SEL_W-1:0] s4_park_word   [NUM_LANES];
+  logic          [ L1_MSHR_W-1:0] s4_park_id      [NUM_LANES];
+  logic          [WORD_SEL_W-1:0] s4_park_word    [NUM_LANES];
 
   logic          [ NUM_LANES-1:0] result_valid_r;
-  result_t                        result_r       [NUM_LANES];
+  result_t                        result_r        [NUM_LANES];
   logic          [    STAT_W-1:0] losers_r;
   logic          [    STAT_W-1:0] misses_r;
 
@@ -178,23 +179,27 @@ module txd_xpipe
   );
 
   // Carry lane records through arbitration and into the response stage
+  // The hot-row table sends its served flags in S3, so they are registered
+  // here and reach the outcome logic from flops.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_valid       <= '0;
-      s3_hot_r       <= '0;
-      s3_class_err_r <= '0;
-      s4_valid_r     <= '0;
-      s4_served_r    <= '0;
-      s4_hot_r       <= '0;
-      s4_class_err_r <= '0;
+      s3_valid        <= '0;
+      s3_hot_r        <= '0;
+      s3_class_err_r  <= '0;
+      s4_valid_r      <= '0;
+      s4_served_r     <= '0;
+      s4_hot_r        <= '0;
+      s4_hot_served_r <= '0;
+      s4_class_err_r  <= '0;
     end else begin
-      s3_valid       <= s2_valid;
-      s3_hot_r       <= s2_hot;
-      s3_class_err_r <= s2_class_err;
-      s4_valid_r     <= s3_valid;
-      s4_served_r    <= s3_served;
-      s4_hot_r       <= s3_hot_r;
-      s4_class_err_r <= s3_class_err_r;
+      s3_valid        <= s2_valid;
+      s3_hot_r        <= s2_hot;
+      s3_class_err_r  <= s2_class_err;
+      s4_valid_r      <= s3_valid;
+      s4_served_r     <= s3_served;
+      s4_hot_r        <= s3_hot_r;
+      s4_hot_served_r <= i_hot_served;
+      s4_class_err_r  <= s3_class_err_r;
     end
   end
 
@@ -211,7 +216,7 @@ module txd_xpipe
         s4_outcome[l] = STEP_HIT;
         s4_word[l] = '0;
       end else if (s4_hot_r[l]) begin
-        s4_outcome[l] = i_hot_served[l] ? STEP_HIT : STEP_LOST;
+        s4_outcome[l] = s4_hot_served_r[l] ? STEP_HIT : STEP_LOST;
         s4_word[l] = i_hot_word[l];
       end else begin
         s4_outcome[l] = s4_served_r[l] ? s4_bank_outcome[s4_bank_r[l]] : STEP_LOST;
@@ -257,35 +262,35 @@ module txd_xpipe
 
   // Miss handling
   txd_mshr u_mshr (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .o_free         (mshr_free),
-      .o_free_id      (mshr_free_id),
-      .i_alloc_valid  (alloc_valid),
-      .i_alloc_line   (alloc_line),
-      .i_alloc_slot   (alloc_slot),
-      .i_alloc_bank   (alloc_bank),
-      .i_alloc_way    (alloc_way),
-      .i_park         (s4_park),
-      .i_park_entry   (s4_entry_r),
-      .i_park_id      (s4_park_id),
-      .i_park_word    (s4_park_word),
-      .o_l2_req_valid (o_l2_req_valid),
-      .i_l2_req_ready (i_l2_req_ready),
-      .o_l2_req       (o_l2_req),
-      .i_l2_resp_valid(i_l2_resp_valid),
-      .o_l2_resp_ready(o_l2_resp_ready),
-      .i_l2_resp      (i_l2_resp),
-      .o_fill_valid   (fill_valid),
-      .o_fill_bank    (fill_bank),
-      .o_fill_set     (fill_set),
-      .o_fill_way     (fill_way),
-      .o_fill_err     (fill_err),
-      .o_fill_data    (fill_data),
-      .o_wake_valid   (o_wake_valid),
-      .i_wake_ready   (i_wake_ready),
-      .o_wake         (o_wake),
-      .o_wake_load    (o_wake_load),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_free           (mshr_free),
+      .o_free_id        (mshr_free_id),
+      .i_alloc_valid    (alloc_valid),
+      .i_alloc_line     (alloc_line),
+      .i_alloc_slot     (alloc_slot),
+      .i_alloc_bank     (alloc_bank),
+      .i_alloc_way      (alloc_way),
+      .i_park           (s4_park),
+      .i_park_entry     (s4_entry_r),
+      .i_park_id        (s4_park_id),
+      .i_park_word      (s4_park_word),
+      .o_l2_req_valid   (o_l2_req_valid),
+      .i_l2_req_ready   (i_l2_req_ready),
+      .o_l2_req         (o_l2_req),
+      .i_l2_resp_valid  (i_l2_resp_valid),
+      .o_l2_resp_ready  (o_l2_resp_ready),
+      .i_l2_resp        (i_l2_resp),
+      .o_fill_valid     (fill_valid),
+      .o_fill_bank      (fill_bank),
+      .o_fill_set       (fill_set),
+      .o_fill_way       (fill_way),
+      .o_fill_err       (fill_err),
+      .o_fill_data      (fill_data),
+      .o_wake_valid     (o_wake_valid),
+      .i_wake_ready     (i_wake_ready),
+      .o_wake           (o_wake),
+      .o_wake_load      (o_wake_load),
       .o_wake_load_entry(o_wake_load_entry)
   );
 
@@ -318,12 +323,13 @@ module txd_xpipe
     else $error("txd_xpipe: lane %0d served without a request", l);
 
     a_one_path :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s3_valid[l] |-> $onehot({s3_l1_valid[l], s3_hot_r[l], s3_class_err_r[l]}))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid[l] |-> $onehot(
+        {s3_l1_valid[l], s3_hot_r[l], s3_class_err_r[l]}
+    ))
     else $error("txd_xpipe: lane %0d step not on exactly one path", l);
 
     a_hot_served_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hot_served[l] |-> s4_hot_r[l])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hot_served[l] |-> s3_hot_r[l])
     else $error("txd_xpipe: lane %0d served by the hot-row table without asking", l);
 
     a_hot_never_parks :
