@@ -163,6 +163,7 @@ module txd_cluster
   hot_addr_t                  hot_req_addr          [NUM_LANES];
   logic    [   NUM_LANES-1:0] hot_served;
   logic    [   NUM_LANES-1:0] holds_thread;
+  logic    [   NUM_LANES-1:0] hot_served_s4_r;
   logic    [   NUM_LANES-1:0] hot_served_r;
   word_t                      hot_word          [NUM_LANES];
 
@@ -502,14 +503,17 @@ module txd_cluster
 
   // Count hot-row hits, and cycles with threads held and no warp issued
   // A served step can still be taken back in S5 for want of a pool entry or
-  // queue place, so a hit is counted only when its step is taken.
+  // queue place, so a hit is counted only when its step is taken. The table
+  // answers in S3.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      hot_served_s4_r <= '0;
       hot_served_r    <= '0;
       o_stat_hot_hits <= '0;
       o_stat_no_warp  <= 1'b0;
     end else begin
-      hot_served_r    <= hot_served;
+      hot_served_s4_r <= hot_served;
+      hot_served_r    <= hot_served_s4_r;
       o_stat_hot_hits <= 8'($countones(hot_served_r & s5_we));
       o_stat_no_warp  <= (holds_thread != '0) && (issue_valid == '0);
     end

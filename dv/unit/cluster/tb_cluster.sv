@@ -1291,7 +1291,7 @@ module tb_cluster;
         end
       end
       foreach (hot_seen[i]) if (hot_seen[i] && cold_seen[i]) mixed_warps++;
-      served = $countones(dut.u_xpipe.s4_valid_r & dut.u_xpipe.s4_hot_r & dut.u_xpipe.i_hot_served);
+      served = $countones(dut.u_xpipe.s4_valid_r & dut.u_xpipe.s4_hot_r & dut.u_xpipe.s4_hot_served_r);
       hot_served_all += served;
       if (cycle >= measure_from && cycle < measure_to) hot_served_sum += served;
       if (served == NUM_LANES) hot_full_warps++;
