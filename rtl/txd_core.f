@@ -31,6 +31,10 @@ rtl/cluster/txd_l1_bank.sv
 rtl/cluster/txd_lane_queue.sv
 rtl/cluster/txd_mshr.sv
 rtl/cluster/txd_mshr_lane.sv
+rtl/cluster/txd_opcoll_fetch.sv
+rtl/cluster/txd_opcoll_shadow.sv
+rtl/cluster/txd_opcoll_steps.sv
+rtl/cluster/txd_opcoll_wake.sv
 rtl/cluster/txd_opcoll.sv
 rtl/cluster/txd_warp_sched.sv
 rtl/cluster/txd_win_fetch.sv

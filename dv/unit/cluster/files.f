@@ -29,6 +29,10 @@ rtl/cluster/txd_xpipe.sv
 rtl/cluster/txd_hot_arb.sv
 rtl/cluster/txd_hot_table.sv
 rtl/cluster/txd_lane_queue.sv
+rtl/cluster/txd_opcoll_fetch.sv
+rtl/cluster/txd_opcoll_shadow.sv
+rtl/cluster/txd_opcoll_steps.sv
+rtl/cluster/txd_opcoll_wake.sv
 rtl/cluster/txd_opcoll.sv
 rtl/cluster/txd_writeback.sv
 rtl/cluster/txd_warp_sched.sv
