@@ -162,6 +162,8 @@ The loop from reading a thread's state to writing its next state back takes exac
 
 Class lookup does not depend on the state, so each lane chooses the byte from its window and reads the class RAM row of that byte in S0, and the group's six bits are selected from the row in S1. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one 96-bit row per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
 
+Each lane keeps its 32 thread entries in register-file macros with one read and one write port. The window, the fields written at creation, the table fields and two banks of step fields are all read at the pick, by one address, and each has a single writer. A hit and a wake can write two different entries of one lane in the same cycle, so the step fields have a bank for each, and two bits per entry name the bank that holds the newer word. A lane picked again in its own write-back cycle reads its entry before that write lands, so S0 takes the write-back word from a register instead. The table fields are registered in S1, so that the address stage starts from flops. Two arrays stay in flops. The page numbers and fetch offset of each entry are read for the fetch candidate and rewritten when a window lands, in one cycle. The operands kept for a parked step's wake are read as its waiter enters the wake register and used in the next cycle, where a macro's clock-to-output time would leave too little of that cycle.
+
 The host aligns every transition table to its padded size, so the entry address is ``base | state << (row_shift + 2) | class << 2`` and needs no adder. The L1 bank is a six-bit XOR fold of the line address. The fold is linear and the three fields occupy disjoint bits, so the hash of the base is computed once when the group descriptor is written and the address stage only folds the state and class parts. This leaves the arbitration stage with the 32-input arbiter and the winner select.
 
 Each lane presents one 32-bit word request to the L1. Per bank, one winner is chosen by rotating priority, and every lane whose word address equals the winner's receives the same word. Other lanes on that bank lose: their thread returns to the tail of its ready FIFO with its step not taken, and the lane leaves the warp. A hit writes the next state, the offset plus one and the flags back. A next state with bits at or above the group's state width is a table error, which ends the thread. So is a class at or above the group's row size (2^row_shift entries), on the L1 path and on the hot-row path alike. Such a step reads neither the L1 nor the hot-row table and completes in S4 with the error, because its entry would belong to another state's row or to no row at all. An accept produces an accept record for the match unit. An offset equal to the segment length ends the thread, and its completion marker follows its accept records to the match unit.
@@ -171,9 +173,9 @@ Hot rows
 
 Most bytes of mostly non-matching traffic step from a few states: a group's start state, and the resting state that a dot-star rule reaches after its prefix (for example the state after ``GET`` and a space in every HTTP flow). Each of these rows is one L1 line in one bank, so the L1 alone would serve such steps a few lanes a cycle. Each cluster therefore keeps a hot-row table beside the L1. It holds ``HOT_ROWS`` rows (2 by default) for each of the 16 groups of both version slots. Row 0 is the start state's row. Row 1 is the row of the state named in the group's HOT_STATE register, used only while its valid bit is set. A row has 64 entries of 32 bits, so the table holds 16 KiB per cluster.
 
-The table is split into 64 banks of 64 words, one RAM behind the 1R1W wrapper each. The word of (slot, group, row, class) is in bank ``class ^ key`` at address ``{slot, group, row}``, where the 6-bit key of each row comes from the group's HOT_KEY register. A row therefore puts every class in a different bank, and two rows put their dominant class into one bank only when the host gives them keys that do so. The reset keys (see the interface document) differ for every row of one slot.
+The table is split into 64 banks of 64 words, each a 1R1W RAM built from two register-file macros. The word of (slot, group, row, class) is in bank ``class ^ key`` at address ``{slot, group, row}``, where the 6-bit key of each row comes from the group's HOT_KEY register. A row therefore puts every class in a different bank, and two rows put their dominant class into one bank only when the host gives them keys that do so. The reset keys (see the interface document) differ for every row of one slot.
 
-In S1 each lane looks up the hot states and keys of its step's (slot, group) in a registered copy of the group descriptors and compares its state with them. A step whose state equals a hot state of its group, and whose class is within the row, asks the hot-row table instead of the L1. In S2 each hot-row bank picks one winner by rotating priority, every lane that asks for the winner's word is served with it, and the other lanes on that bank lose and requeue exactly as L1 losers do. The winner's bank is read in S3 and the word reaches the lane in S4 through the response crossbar. A hot-row step never misses and never takes an MSHR, so the loop stays six cycles. The hot compare and the key select sit in S1 next to the L1 bank hash, and S2 has only the arbiter and the same-word compare, as on the L1 path.
+In S1 each lane looks up the hot states and keys of its step's (slot, group) in a registered copy of the group descriptors and compares its state with them. A step whose state equals a hot state of its group, and whose class is within the row, asks the hot-row table instead of the L1. In S2 each hot-row bank picks one winner by rotating priority, every lane that asks for the winner's word is served with it, and the other lanes on that bank lose and requeue exactly as L1 losers do. The winner's bank is read in S3 and the word reaches the lane in S4 through the response crossbar. Each lane's hot address drives the same-word compare of every lane, so the arbiter registers the winning lane's index and a copy of the lane addresses, and selects each bank's read address from them in S3. The served flags leave the table in S3, and the transition pipeline registers them for S4 on its own side. A hot-row step never misses and never takes an MSHR, so the loop stays six cycles. The hot compare and the key select sit in S1 next to the L1 bank hash, and S2 has only the arbiter and the same-word compare, as on the L1 path.
 
 The commit sequencer loads the rows of the slot being committed after its class maps. It reads the lines of each used row through the L2 (one line for a row of up to 16 entries, two or four for longer rows) and broadcasts each line to every cluster with its slot, group, row, part, key and word offset. Each bank takes at most one word of a line. A read error on one of these lines fails the COMMIT just as a class-map read error does. The rows of a retired slot stay in the table until the next COMMIT of that slot overwrites them. Steps of the other slot never read them, and no step of a slot runs while it is loaded.
 
@@ -194,6 +196,16 @@ An L1 bank is 1 KiB, two-way, with eight sets of 64-byte lines, tags in flops an
 L1 MSHRs send line requests to the L2 bank selected by the line address. An L2 bank looks up its tags once per cycle, returns 512-bit lines to the requester and, on a miss, allocates one of its 16 MSHRs, merging requests for the same line from every cluster, the match unit and the commit sequencer. The AXI master issues single-beat 64-byte reads from a pool of 128 read tags that the L2 banks share with the flow context manager, with a few tags reserved for contexts so that neither side starves. Reads with different IDs may return in any order. Contexts bypass the L2.
 
 Every L1 and L2 tag carries the version slot of the request that filled it, and a line of one slot never hits for the other.
+
+RAMs
+----
+
+Every RAM sits behind one of two wrappers, ``txd_ram_1r1w`` (one read and one write port) and ``txd_ram_1rw`` (one port). A wrapper builds an array of more than 4,096 bits from the ASAP7 platform's macros, tiled in depth and width with the macro kind of least area, and keeps a smaller array in flops. A caller can lower that limit by the parameter ``FLOP_MAX_BITS``, and the operand collector and the hot-row table set it to zero. Both forms behave alike at the ports:
+
+* A read returns the word one cycle later, and the output holds until the next read.
+* In the 1R1W wrapper, a read in the cycle of a write to the same address returns the old word, and a read in the next cycle returns the new one. The macro leaves both undefined, so the wrapper holds each write for one cycle and answers a read of that address from the held word.
+
+The macro models in ``rtl/lib/macros/`` carry the platform's names and pins, and all share the behavioural model ``txd_macro_model``. They leave the read data unknown after a cycle without a read and on a read of the word being written, as the macros do.
 
 Flows and segments
 ------------------
