@@ -17,7 +17,6 @@ module txd_hot_arb
   logic      [NUM_LANES-1:0] request       [HOT_BANKS];
   logic      [NUM_LANES-1:0] grant         [HOT_BANKS];
   logic      [HOT_BANKS-1:0] bank_valid;
-  hot_addr_t                 bank_addr     [HOT_BANKS];
   logic      [NUM_LANES-1:0] won;
   logic      [NUM_LANES-1:0] same_word     [NUM_LANES];
   logic      [NUM_LANES-1:0] served;
@@ -56,7 +55,6 @@ module txd_hot_arb
     );
 
     assign bank_valid[b] = grant_valid;
-    assign bank_addr[b]  = i_addr[grant_idx[b]];
   end
 
   // Serve every lane that asks for a winner's word
@@ -113,6 +111,15 @@ module txd_hot_arb
   assign o_lane_bank   = lane_bank_r;
 
 `ifndef SYNTHESIS
+  hot_addr_t bank_addr[HOT_BANKS];
+
+  // Take the winners' addresses of this cycle for the checks
+  always_comb begin
+    for (int b = 0; b < HOT_BANKS; b++) begin
+      bank_addr[b] = i_addr[grant_idx[b]];
+    end
+  end
+
   for (genvar b = 0; b < HOT_BANKS; b++) begin : g_check
     a_one_winner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
