@@ -200,10 +200,10 @@ Every L1 and L2 tag carries the version slot of the request that filled it, and 
 RAMs
 ----
 
-Every RAM sits behind one of two wrappers, ``txd_ram_1r1w`` (one read and one write port) and ``txd_ram_1rw`` (one port). A wrapper builds an array of more than 4,096 bits from the ASAP7 platform's macros, tiled in depth and width with the macro kind of least area, and keeps a smaller array in flops. A caller can lower that limit by the parameter ``FLOP_MAX_BITS``, and the operand collector and the hot-row table set it to zero. Both forms behave alike at the ports:
+Every RAM sits behind one of two wrappers, ``txd_ram_1r1w`` (one read and one write port) and ``txd_ram_1rw`` (one port). A wrapper builds an array of more than 4,096 bits from the ASAP7 platform's macros, tiled in depth and width with the macro kind of least area, and keeps a smaller array in flops. A caller can lower that limit by the parameter ``FLOP_MAX_BITS``. The operand collector's thread arrays and the hot-row banks set it to zero. Both forms behave alike at the ports:
 
 * A read returns the word one cycle later, and the output holds until the next read.
-* In the 1R1W wrapper, a read in the cycle of a write to the same address returns the old word, and a read in the next cycle returns the new one. The macro leaves both undefined, so the wrapper holds each write for one cycle and answers a read of that address from the held word.
+* In the 1R1W wrapper, a read in the cycle of a write to the same address returns the old word, and a read in the next cycle returns the new one. The macro leaves a read of the word being written undefined, so the wrapper holds each write for one cycle and answers a read of that address from the held word.
 
 The macro models in ``rtl/lib/macros/`` carry the platform's names and pins, and all share the behavioural model ``txd_macro_model``. They leave the read data unknown after a cycle without a read and on a read of the word being written, as the macros do.
 
