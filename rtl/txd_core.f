@@ -7,6 +7,7 @@ rtl/fcm/txd_fcm_pkg.sv
 rtl/match/txd_match_pkg.sv
 rtl/lib/txd_fifo.sv
 rtl/lib/txd_pipe_reg.sv
+rtl/lib/txd_macro_model.sv
 rtl/lib/macros/fakeram7_2048x39.sv
 rtl/lib/macros/fakeram7_256x256.sv
 rtl/lib/macros/fakeram7_256x32.sv
@@ -30,6 +31,10 @@ rtl/cluster/txd_l1_bank.sv
 rtl/cluster/txd_lane_queue.sv
 rtl/cluster/txd_mshr.sv
 rtl/cluster/txd_mshr_lane.sv
+rtl/cluster/txd_opcoll_fetch.sv
+rtl/cluster/txd_opcoll_shadow.sv
+rtl/cluster/txd_opcoll_steps.sv
+rtl/cluster/txd_opcoll_wake.sv
 rtl/cluster/txd_opcoll.sv
 rtl/cluster/txd_warp_sched.sv
 rtl/cluster/txd_win_fetch.sv

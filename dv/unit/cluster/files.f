@@ -6,6 +6,7 @@ rtl/pkg/txd_cluster_pkg.sv
 rtl/lib/txd_fifo.sv
 rtl/lib/txd_pipe_reg.sv
 rtl/lib/txd_rr_arb.sv
+rtl/lib/txd_macro_model.sv
 rtl/lib/macros/fakeram7_2048x39.sv
 rtl/lib/macros/fakeram7_256x256.sv
 rtl/lib/macros/fakeram7_256x32.sv
@@ -28,6 +29,10 @@ rtl/cluster/txd_xpipe.sv
 rtl/cluster/txd_hot_arb.sv
 rtl/cluster/txd_hot_table.sv
 rtl/cluster/txd_lane_queue.sv
+rtl/cluster/txd_opcoll_fetch.sv
+rtl/cluster/txd_opcoll_shadow.sv
+rtl/cluster/txd_opcoll_steps.sv
+rtl/cluster/txd_opcoll_wake.sv
 rtl/cluster/txd_opcoll.sv
 rtl/cluster/txd_writeback.sv
 rtl/cluster/txd_warp_sched.sv
