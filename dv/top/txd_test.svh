@@ -73,7 +73,7 @@ class txd_test;
       "reset": run_reset();
       "dr8": run_dr8();
       "regs": run_regs();
-      "regs_access": txd_test_regs::run_test(env, name);
+      "regs_access", "regs_gaps": txd_test_regs::run_test(env, name);
       "counters": run_counters();
       "version": run_version();
       "version_mid": run_version_mid();
