@@ -13,6 +13,7 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TIMES = "dv/test_times.tsv"
 
 
 def read_lines(path):
@@ -47,6 +48,29 @@ def read_known():
     if not os.path.exists(path):
         return {}
     return {words[0]: " ".join(words[1:]) for _, words in read_lines(path)}
+
+
+def read_times(path=TIMES):
+    """Seconds of each test in an earlier run, used to start the longest first"""
+    times = {}
+    if os.path.exists(path):
+        for number, words in read_lines(path):
+            try:
+                times[words[0]] = float(words[1])
+            except (IndexError, ValueError):
+                sys.exit(f"{path}:{number}: expected NAME SECONDS")
+    return times
+
+
+def save_times(path, measured):
+    times = read_times(path)
+    times.update(measured)
+    with open(path, "w") as f:
+        f.write("# NAME SECONDS: wall time of each test in its last run, written by dv/run_tests.py.\n"
+                "# A copy from a full run of make test is kept as dv/test_times.tsv, from which\n"
+                "# the runner starts the longest tests first.\n")
+        for name in sorted(times):
+            f.write(f"{name} {times[name]:.0f}\n")
 
 
 def command(template, test, folder):
@@ -93,8 +117,12 @@ def run(test, template, timeout):
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return f"timed out after {timeout} s", log, time.monotonic() - start
-    return verdict(process.returncode, log), log, time.monotonic() - start
+            reason = f"timed out after {timeout} s"
+        else:
+            reason = verdict(process.returncode, log)
+    with open(os.path.join(folder, "verdict.txt"), "w") as f:
+        f.write("PASS\n" if reason is None else reason + "\n")
+    return reason, log, time.monotonic() - start
 
 
 def main():
@@ -103,6 +131,8 @@ def main():
     parser.add_argument("-j", type=int, default=4, help="tests run at once")
     parser.add_argument("--timeout", type=float, default=600, help="wall seconds per test")
     parser.add_argument("--only", nargs="+", metavar="NAME", help="run only these tests")
+    parser.add_argument("--save-times", metavar="FILE", default=os.path.join("build", "test", "times.tsv"),
+                        help="record the time of every finished test in FILE, which dv/test_times.tsv copies")
     options = parser.parse_args()
     os.chdir(ROOT)
 
@@ -121,19 +151,24 @@ def main():
         tests = {name: test for name, test in tests.items() if not test["by_name"]}
     print(f"running {len(tests)} tests, {options.j} at a time")
 
-    # Start one test of each build first, so that the others reuse its image
+    # Start the longest test of each build first, so that the others reuse its image,
+    # and then the rest longest first. A test with no recorded time counts as the longest.
     def build_key(test):
         return (test["top"], test["files"], tuple(arg for arg in test["args"] if arg.startswith("+define+")))
 
-    waiting = list(tests.values())
+    expected = read_times()
+    unknown = max(expected.values(), default=0.0) + 1.0
+
+    def cost(test):
+        return expected.get(test["name"], unknown)
+
+    groups = {}
+    for test in tests.values():
+        groups.setdefault(build_key(test), []).append(test)
+    for members in groups.values():
+        max(members, key=cost)["leader"] = True
+    waiting = sorted(tests.values(), key=lambda test: (not test.get("leader"), -cost(test)))
     built = set()
-    leaders = set()
-    for test in waiting:
-        key = build_key(test)
-        if key not in leaders:
-            leaders.add(key)
-            test["leader"] = True
-    waiting.sort(key=lambda test: not test.get("leader"))
     compiling = set()
 
     def next_test():
@@ -147,6 +182,8 @@ def main():
 
     # Run and report as each ends
     passed = failed = known_failing = 0
+    measured = {}
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.j)) as pool:
         jobs = {}
         while waiting or jobs:
@@ -161,6 +198,8 @@ def main():
                 name = test["name"]
                 built.add(build_key(test))
                 reason, log, seconds = job.result()
+                if not (reason or "").startswith(("timed out", "cannot start")):
+                    measured[name] = seconds
                 if reason is None:
                     passed += 1
                     note = ", listed as failing: trim known_failing.list" if name in known else ""
@@ -171,6 +210,15 @@ def main():
                 else:
                     failed += 1
                     print(f"FAIL  {name}: {reason}; {log}", flush=True)
+
+    # Name the tests that take longest
+    if measured:
+        longest = sorted(measured.items(), key=lambda item: -item[1])[:10]
+        print(f"tests done after {time.monotonic() - start:.0f} s; longest: "
+              + ", ".join(f"{name} {seconds:.0f} s" for name, seconds in longest))
+    if measured and options.save_times:
+        os.makedirs(os.path.dirname(options.save_times) or ".", exist_ok=True)
+        save_times(options.save_times, measured)
 
     if len(tests) == 0:
         print("no test ran")
