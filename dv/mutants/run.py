@@ -120,6 +120,26 @@ def run_test(test, folder, sim, timeout):
     return "error", output[-1] if output else f"runner exit code {result.returncode}"
 
 
+def reuse_baseline(test, folder):
+    """The verdict of a test in a run of make test newer than every source, or None"""
+    if not folder:
+        return None
+    path = os.path.join(folder, test, "verdict.txt")
+    if not os.path.exists(path):
+        return None
+    stamp = os.path.getmtime(path)
+    for top in ("rtl", "dv", "formal"):
+        for where, folders, names in os.walk(top):
+            folders[:] = [name for name in folders if name != "__pycache__"]
+            if any(os.path.getmtime(os.path.join(where, name)) > stamp for name in names):
+                return None
+    with open(path) as f:
+        verdict = f.read().strip()
+    if verdict == "PASS":
+        return "passed", f"from {path}"
+    return "failed", f"{verdict}, from {path}"
+
+
 def proof_file(row):
     """Return the equivalence proof named in the waived column, or None"""
     if row["waived"].startswith("equivalent: "):
@@ -214,6 +234,8 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the mutant trees")
     parser.add_argument("--test", help="run the rows against this test instead of their own")
     parser.add_argument("--build", default=BUILD, help="folder for the mutant trees")
+    parser.add_argument("--baseline-from", metavar="DIR",
+                        help="take each test's result without a mutant from a finished run of make test in DIR")
     options = parser.parse_args()
     os.chdir(ROOT)
     set_build(options.build)
@@ -245,6 +267,9 @@ def main():
     tests = sorted({row["test"] for row in rows if not proof_file(row)})
 
     def check(test):
+        reused = reuse_baseline(test, options.baseline_from)
+        if reused is not None:
+            return reused
         base = os.path.join(BUILD, f"base-{test}")
         copy_tree(base)
         return run_test(test, base, options.sim, options.timeout)
