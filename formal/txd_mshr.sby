@@ -1,20 +1,25 @@
 [tasks]
 prove
+wide
 cover
 
 [options]
 prove: mode prove
 prove: depth 8
+wide: mode prove
+wide: depth 8
 cover: mode cover
 cover: depth 16
 cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla
+wide: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D TXD_NUM_CLUSTERS=1 -D TXD_NUM_LANES=2 --top txd_xpipe txd_pkg.sv txd_cluster_pkg.sv txd_rr_arb.sv txd_ram_1rw.sv txd_xpipe_addr.sv txd_bank_arb.sv txd_l1_bank.sv txd_l1.sv txd_mshr_lane.sv txd_mshr.sv txd_xpipe.sv txd_mshr_props.sv
+~wide: read_slang -D FORMAL -D SYNTHESIS -D TXD_NUM_CLUSTERS=1 -D TXD_NUM_LANES=2 --top txd_xpipe txd_pkg.sv txd_cluster_pkg.sv txd_rr_arb.sv txd_ram_1rw.sv txd_xpipe_addr.sv txd_bank_arb.sv txd_l1_bank.sv txd_l1.sv txd_mshr_lane.sv txd_mshr.sv txd_xpipe.sv txd_mshr_props.sv
+wide: read_slang -D FORMAL -D SYNTHESIS -D TXD_NUM_CLUSTERS=1 -D TXD_NUM_LANES=4 --top txd_xpipe txd_pkg.sv txd_cluster_pkg.sv txd_rr_arb.sv txd_ram_1rw.sv txd_xpipe_addr.sv txd_bank_arb.sv txd_l1_bank.sv txd_l1.sv txd_mshr_lane.sv txd_mshr.sv txd_xpipe.sv txd_mshr_props.sv
 prep -top txd_xpipe
 flatten
 cutpoint t:$mem_v2 n:*u_data* %i
