@@ -20,15 +20,22 @@ COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_CFLAGS ?= -O0
 BUILD := build
 
-.PHONY: ci lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci tools clean cases selftest synth
+.PHONY: ci ci-tests lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci tools clean cases selftest synth
 
-# Lint, elaboration and the CI proofs run beside the tests. The mutants and the
-# coverage runs follow, side by side at half the parallel count each, to keep
-# their builds within the machine's memory.
-CI_J2 ?= $(shell echo $$(( ($(J) + 1) / 2 )))
+# The test cases are made first. Lint, elaboration, the CI proofs, the tests and
+# the coverage runs then start side by side, so the coverage builds fill the
+# cores that the longest tests leave idle. The mutants follow the tests and take
+# each test's result without a fault from that run.
+CI_COVERAGE_J ?= 3
 ci:
-	@rc=0; $(MAKE) --no-print-directory -k -j 5 lint elab test formal-ci || rc=1; \
-	$(MAKE) --no-print-directory -k -j 2 mutants-ci coverage-ci J=$(CI_J2) COVERAGE_BUILDS=2 || rc=1; \
+	@rc=0; $(MAKE) --no-print-directory -j $(J) cases || rc=1; \
+	$(MAKE) --no-print-directory -k -j 8 lint elab formal-ci ci-tests coverage-ci \
+	  COVERAGE_J=$(CI_COVERAGE_J) COVERAGE_BUILDS=2 || rc=1; \
+	exit $$rc
+
+ci-tests:
+	@rc=0; $(MAKE) --no-print-directory test || rc=1; \
+	$(MAKE) --no-print-directory mutants-ci MUTANT_BASELINE=$(BUILD)/test || rc=1; \
 	exit $$rc
 
 # Lint each shipped build
@@ -112,11 +119,11 @@ FORMAL_PKG := $(BUILD)/formal/pkg/txd_pkg.sv
 FORMAL_MATCH_PKG := $(BUILD)/formal/pkg_match/txd_pkg.sv
 
 # Runs that finish within the CI budget, as proof.task. Tasks named ci run a
-# bounded proof at a lower depth that still reaches its covers. The txd_mshr
-# and txd_warp_sched proofs take longer and run only in make formal.
+# bounded proof at a lower depth that still reaches its covers. The MSHR proof
+# runs with 2 lanes in CI and with 4 lanes (its wide task) in make formal only.
 FORMAL_CI ?= txd_hot_arb.prove txd_hot_arb.cover txd_lane_queue.prove txd_lane_queue.cover \
   txd_warp_sched.cover txd_xpipe_addr.prove txd_xpipe_alloc.prove \
-  txd_mshr.cover txd_l2_bank.ci txd_l2_bank.cover txd_match_merge.ci txd_match_merge.cover
+  txd_mshr.prove txd_mshr.cover txd_l2_bank.ci txd_l2_bank.cover txd_match_merge.ci txd_match_merge.cover
 FORMAL_CI_TIMEOUT ?= 360
 
 formal: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
@@ -166,7 +173,8 @@ $(FORMAL_MATCH_PKG): $(FORMAL_PKG) formal/match_sizes.sed
 mutants mutants-ci:
 	$(MAKE) --no-print-directory -j $(J) cases
 	$(PYTHON) dv/mutants/run.py -j $(J) --timeout $(MUTANT_TIMEOUT) \
-	  --sim '$(SIM_CMD)' $(if $(filter mutants-ci,$@),--ci) $(if $(ROWS),--rows $(ROWS))
+	  --sim '$(SIM_CMD)' $(if $(filter mutants-ci,$@),--ci) $(if $(ROWS),--rows $(ROWS)) \
+	  $(if $(MUTANT_BASELINE),--baseline-from $(MUTANT_BASELINE))
 
 # Check and show the tools
 tools:
