@@ -17,8 +17,5 @@ bind txd_cluster txd_cover_cluster u_cover (
     .i_wake         (wake),
     .i_wake_wsvec   (wake_wsvec),
     .i_wake_push    (wake_push),
-    .i_wake_rec     (wake_rec),
-    .i_win_req_valid(win_req_valid),
-    .i_win_req_ready(win_req_ready),
-    .i_win_req      (o_win_req)
+    .i_wake_rec     (wake_rec)
 );

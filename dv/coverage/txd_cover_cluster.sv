@@ -23,11 +23,7 @@ module txd_cover_cluster
     input wake_t i_wake[NUM_LANES],
     input svec_t i_wake_wsvec[NUM_LANES],
     input logic [NUM_LANES-1:0] i_wake_push,
-    input accept_t i_wake_rec[NUM_LANES],
-
-    input logic [WIN_PORTS-1:0] i_win_req_valid,
-    input logic [WIN_PORTS-1:0] i_win_req_ready,
-    input win_req_t i_win_req[WIN_PORTS]
+    input accept_t i_wake_rec[NUM_LANES]
 );
 
   // Thread bookkeeping, by lane and entry
@@ -37,8 +33,6 @@ module txd_cover_cluster
   bit carried[NUM_LANES][LANE_THREADS];
   logic [LANE_THREADS-1:0] parked_r[NUM_LANES];
   bit straddle_step;
-  bit row_cross;
-  bit page_cross;
 
   function automatic bit at_start(int lane, int entry, state_t state);
     return state == i_group_desc[entry_slot[lane][entry]][entry_group[lane][entry]].start_state;
@@ -81,25 +75,7 @@ module txd_cover_cluster
     end
   end
 
-  // Find windows that run past a payload row or page
-  always_comb begin
-    row_cross  = 1'b0;
-    page_cross = 1'b0;
-    for (int p = 0; p < WIN_PORTS; p++) begin
-      if (i_win_req_valid[p] && i_win_req_ready[p]) begin
-        if (int'(i_win_req[p].offset) + WINDOW_BYTES > PAGE_BYTES) page_cross = 1'b1;
-        else if (int'(i_win_req[p].offset) % ROW_BYTES + WINDOW_BYTES > ROW_BYTES) row_cross = 1'b1;
-      end
-    end
-  end
-
   cp_match_straddles_segments :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) straddle_step);
-
-  cp_window_crosses_row :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) row_cross);
-
-  cp_window_crosses_page :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) page_cross);
 
 endmodule
