@@ -28,6 +28,14 @@ BINDS = {
     "txd_l1_bank": ["dv/coverage/txd_cover_l1_bank.sv", "dv/coverage/bind_txd_l1_bank.sv"],
     "txd_cluster": ["dv/coverage/txd_cover_cluster.sv", "dv/coverage/bind_txd_cluster.sv"],
     "txd_core": ["dv/coverage/txd_cover_core.sv", "dv/coverage/bind_txd_core.sv"],
+    "txd_payload_buf": ["dv/coverage/txd_cover_payload_buf.sv", "dv/coverage/bind_txd_payload_buf.sv"],
+}
+
+# Options of single testbenches. Verilator unrolls the lane and bank loops of the
+# transition pipeline testbench's checks into every inlined call and runs out of
+# memory, so that testbench is built with its loops kept as loops.
+TB_OPTIONS = {
+    "tb_xpipe": ["--unroll-count", "1", "--unroll-stmts", "1"],
 }
 
 
@@ -98,7 +106,7 @@ def build_command(key, jobs, cflags):
     words = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
              "--timescale", "1ns/1ps", "--threads", "1", "-j", str(jobs), "--output-groups", str(4 * jobs),
              "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", top, "-Mdir", folder,
-             "-CFLAGS", cflags, config, "-f", files] + list(defines) + extra
+             "-CFLAGS", cflags] + TB_OPTIONS.get(top, []) + [config, "-f", files] + list(defines) + extra
     return words, folder, extra + [config]
 
 
