@@ -66,7 +66,7 @@ def save_times(path, measured):
     times = read_times(path)
     times.update(measured)
     with open(path, "w") as f:
-        f.write("# NAME SECONDS: wall time of each test in its last run, written by dv/run_tests.py.\n"
+        f.write("# NAME SECONDS: CPU time of each test in its last run, written by dv/run_tests.py.\n"
                 "# A copy from a full run of make test is kept as dv/test_times.tsv, from which\n"
                 "# the runner starts the longest tests first.\n")
         for name in sorted(times):
@@ -111,18 +111,25 @@ def run(test, template, timeout):
             process = subprocess.Popen(words, stdin=subprocess.DEVNULL, stdout=out,
                                        stderr=subprocess.STDOUT, start_new_session=True)
         except OSError as error:
-            return f"cannot start: {error}", log, 0.0
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            reason = f"timed out after {timeout} s"
-        else:
-            reason = verdict(process.returncode, log)
+            return f"cannot start: {error}", log, 0.0, 0.0
+        # Wait for the test and take its CPU time with its exit status
+        cpu = 0.0
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                cpu = usage.ru_utime + usage.ru_stime
+                reason = verdict(process.returncode, log)
+                break
+            if time.monotonic() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                reason = f"timed out after {timeout} s"
+                break
+            time.sleep(0.2)
     with open(os.path.join(folder, "verdict.txt"), "w") as f:
         f.write("PASS\n" if reason is None else reason + "\n")
-    return reason, log, time.monotonic() - start
+    return reason, log, time.monotonic() - start, cpu
 
 
 def main():
@@ -197,25 +204,26 @@ def main():
                 test = jobs.pop(job)
                 name = test["name"]
                 built.add(build_key(test))
-                reason, log, seconds = job.result()
+                reason, log, seconds, cpu = job.result()
                 if not (reason or "").startswith(("timed out", "cannot start")):
-                    measured[name] = seconds
+                    measured[name] = cpu
                 if reason is None:
                     passed += 1
                     note = ", listed as failing: trim known_failing.list" if name in known else ""
-                    print(f"PASS  {name} ({seconds:.1f} s{note})", flush=True)
+                    print(f"PASS  {name} ({seconds:.1f} s, {cpu:.1f} s of CPU{note})", flush=True)
                 elif name in known:
                     known_failing += 1
-                    print(f"KNOWN {name}: {reason} ({known[name]}); {log}", flush=True)
+                    print(f"KNOWN {name}: {reason} ({known[name]}) ({seconds:.1f} s, {cpu:.1f} s of CPU); {log}",
+                          flush=True)
                 else:
                     failed += 1
-                    print(f"FAIL  {name}: {reason}; {log}", flush=True)
+                    print(f"FAIL  {name}: {reason} ({seconds:.1f} s, {cpu:.1f} s of CPU); {log}", flush=True)
 
     # Name the tests that take longest
     if measured:
         longest = sorted(measured.items(), key=lambda item: -item[1])[:10]
-        print(f"tests done after {time.monotonic() - start:.0f} s; longest: "
-              + ", ".join(f"{name} {seconds:.0f} s" for name, seconds in longest))
+        print(f"tests done after {time.monotonic() - start:.0f} s, {sum(measured.values()):.0f} s of CPU; "
+              "longest in CPU time: " + ", ".join(f"{name} {seconds:.0f} s" for name, seconds in longest))
     if measured and options.save_times:
         os.makedirs(os.path.dirname(options.save_times) or ".", exist_ok=True)
         save_times(options.save_times, measured)
