@@ -124,7 +124,10 @@ FORMAL_MATCH_PKG := $(BUILD)/formal/pkg_match/txd_pkg.sv
 FORMAL_CI ?= txd_hot_arb.prove txd_hot_arb.cover txd_lane_queue.prove txd_lane_queue.cover \
   txd_warp_sched.cover txd_xpipe_addr.prove txd_xpipe_alloc.prove \
   txd_mshr.prove txd_mshr.cover txd_l2_bank.ci txd_l2_bank.cover txd_match_merge.ci txd_match_merge.cover
-FORMAL_CI_TIMEOUT ?= 360
+# The CI budget is CPU time. The wall-clock limit only stops a run that hangs,
+# and is loose because a loaded machine stretches the wall time of every run.
+FORMAL_CI_CPU ?= 180
+FORMAL_CI_TIMEOUT ?= 900
 
 formal: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	$(if $(FORMAL_PROOFS),,$(error no proof in formal/))
@@ -132,13 +135,15 @@ formal: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	  $(addprefix formal-run-,$(FORMAL_RUNS))
 
 formal-ci: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
-	@echo "formal-ci: $(words $(FORMAL_CI)) proof and cover runs, $(FORMAL_JOBS) at a time, each within $(FORMAL_CI_TIMEOUT) s"
-	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) FORMAL_RUN_TIMEOUT=$(FORMAL_CI_TIMEOUT) \
+	@echo "formal-ci: $(words $(FORMAL_CI)) proof and cover runs, $(FORMAL_JOBS) at a time, each within $(FORMAL_CI_CPU) s of CPU and $(FORMAL_CI_TIMEOUT) s"
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) FORMAL_RUN_TIMEOUT=$(FORMAL_CI_TIMEOUT) FORMAL_RUN_CPU=$(FORMAL_CI_CPU) \
 	  $(addprefix formal-run-,$(FORMAL_CI))
 
-# Run one task of one proof, give its mode and depth, and fail on a timeout
-# or on any result other than a pass
+# Run one task of one proof, give its mode, depth and CPU time, and fail on a
+# timeout, on a CPU time over FORMAL_RUN_CPU seconds where that is set, or on any
+# result other than a pass
 FORMAL_RUN_TIMEOUT ?= $(FORMAL_TIMEOUT)
+FORMAL_RUN_CPU ?=
 formal-run-%: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	@p=$(basename $*); t=$(patsubst .%,%,$(suffix $*)); d=$(BUILD)/formal/$$p-$$t; \
 	test -f formal/$$p.sby || { echo "formal: no proof formal/$$p.sby"; exit 1; }; \
@@ -153,7 +158,11 @@ formal-run-%: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	  | sed "s/^SBY [0-9:]* \[[^]]*\] /formal: $$p $$t: /"; \
 	if [ $$rc -eq 124 ]; then echo "formal: $$p $$t timed out after $(FORMAL_RUN_TIMEOUT) s"; fi; \
 	if [ $$rc -ne 0 ]; then echo "formal: $$p $$t FAILED (rc $$rc) after $$secs s, log in $$d.log"; exit 1; fi; \
-	echo "formal: $$p $$t passed, $$mode by $$engine, depth $$depth, in $$secs s"
+	cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\))$$/\1/p' $$d.log | tail -n 1); \
+	if [ -z "$$cpu" ]; then echo "formal: $$p $$t FAILED, no CPU time in $$d.log"; exit 1; fi; \
+	if [ -n "$(FORMAL_RUN_CPU)" ] && [ $$cpu -gt $(FORMAL_RUN_CPU) ]; then \
+	  echo "formal: $$p $$t FAILED, $$cpu s of CPU is over the budget of $(FORMAL_RUN_CPU) s"; exit 1; fi; \
+	echo "formal: $$p $$t passed, $$mode by $$engine, depth $$depth, in $$secs s, $$cpu s of CPU"
 
 # Shrink the package sizes for the proofs, and fail if the edits no longer apply
 $(FORMAL_PKG): rtl/pkg/txd_pkg.sv formal/small_sizes.sed
