@@ -590,14 +590,25 @@ def main():
     absent = [path for path in modules if path not in per_file and path in seen]
     for path in absent:
         log(f"coverage: only failed runs reached {path}")
+    # Every RTL file of the shipped builds must be measured. The macro models are
+    # left out, because the one-cluster builds tile their RAMs from fewer macro sizes.
+    shipped = set()
+    for listing in ("rtl/txd_inline.f", "rtl/txd_lookaside.f"):
+        shipped.update(path for path in expand_files(listing)
+                       if path.startswith("rtl/") and not path.startswith("rtl/lib/macros/"))
+    unmeasured = []
     for path in modules:
         if path not in per_file and path not in seen:
             log(f"coverage: no run has points in {path}")
+            if path in shipped:
+                unmeasured.append(path)
 
     # Verdict
     problems = []
     if absent:
         problems.append(f"{len(absent)} RTL files have no data and are not in the figure")
+    if unmeasured:
+        problems.append(f"{len(unmeasured)} RTL files of the shipped builds have no data: {' '.join(unmeasured)}")
     if failed:
         problems.append(f"{len(failed)} runs failed: {' '.join(failed)}")
     missing_data = sorted(set(not_run) - set(failed))
