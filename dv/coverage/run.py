@@ -591,7 +591,7 @@ def main():
     for path in absent:
         log(f"coverage: only failed runs reached {path}")
     # Every RTL file of the shipped builds must be measured. The macro models are
-    # left out, because the one-cluster builds tile their RAMs from fewer macro sizes.
+    # left out, because the macro sizes that a build uses depend on its array sizes.
     shipped = set()
     for listing in ("rtl/txd_inline.f", "rtl/txd_lookaside.f"):
         shipped.update(path for path in expand_files(listing)
