@@ -590,12 +590,16 @@ def main():
     absent = [path for path in modules if path not in per_file and path in seen]
     for path in absent:
         log(f"coverage: only failed runs reached {path}")
-    # Every RTL file of the shipped builds must be measured. The macro models are
-    # left out, because the macro sizes that a build uses depend on its array sizes.
+    # Every RTL file of the shipped builds that has an always block must be measured.
+    # A top of instances only gets no point at all. The macro models are left out,
+    # because the macro sizes that a build uses depend on its array sizes.
     shipped = set()
     for listing in ("rtl/txd_inline.f", "rtl/txd_lookaside.f"):
-        shipped.update(path for path in expand_files(listing)
-                       if path.startswith("rtl/") and not path.startswith("rtl/lib/macros/"))
+        for path in expand_files(listing):
+            if path.startswith("rtl/") and not path.startswith("rtl/lib/macros/"):
+                with open(path, errors="replace") as f:
+                    if re.search(r"^\s*always(_ff|_comb|_latch)?\b", f.read(), re.M):
+                        shipped.add(path)
     unmeasured = []
     for path in modules:
         if path not in per_file and path not in seen:
