@@ -20,15 +20,22 @@ COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_CFLAGS ?= -O0
 BUILD := build
 
-.PHONY: ci lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci tools clean cases selftest synth
+.PHONY: ci ci-tests lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci tools clean cases selftest synth
 
-# Lint, elaboration and the CI proofs run beside the tests. The mutants and the
-# coverage runs follow, side by side at half the parallel count each, to keep
-# their builds within the machine's memory.
-CI_J2 ?= $(shell echo $$(( ($(J) + 1) / 2 )))
+# The test cases are made first. Lint, elaboration, the CI proofs, the tests and
+# the coverage runs then start side by side, so the coverage builds fill the
+# cores that the longest tests leave idle. The mutants follow the tests and take
+# each test's result without a fault from that run.
+CI_COVERAGE_J ?= 3
 ci:
-	@rc=0; $(MAKE) --no-print-directory -k -j 5 lint elab test formal-ci || rc=1; \
-	$(MAKE) --no-print-directory -k -j 2 mutants-ci coverage-ci J=$(CI_J2) COVERAGE_BUILDS=2 || rc=1; \
+	@rc=0; $(MAKE) --no-print-directory -j $(J) cases || rc=1; \
+	$(MAKE) --no-print-directory -k -j 8 lint elab formal-ci ci-tests coverage-ci \
+	  COVERAGE_J=$(CI_COVERAGE_J) COVERAGE_BUILDS=2 || rc=1; \
+	exit $$rc
+
+ci-tests:
+	@rc=0; $(MAKE) --no-print-directory test || rc=1; \
+	$(MAKE) --no-print-directory mutants-ci MUTANT_BASELINE=$(BUILD)/test || rc=1; \
 	exit $$rc
 
 # Lint each shipped build
@@ -112,12 +119,15 @@ FORMAL_PKG := $(BUILD)/formal/pkg/txd_pkg.sv
 FORMAL_MATCH_PKG := $(BUILD)/formal/pkg_match/txd_pkg.sv
 
 # Runs that finish within the CI budget, as proof.task. Tasks named ci run a
-# bounded proof at a lower depth that still reaches its covers. The txd_mshr
-# and txd_warp_sched proofs take longer and run only in make formal.
+# bounded proof at a lower depth that still reaches its covers. The MSHR proof
+# runs with 2 lanes in CI and with 4 lanes (its wide task) in make formal only.
 FORMAL_CI ?= txd_hot_arb.prove txd_hot_arb.cover txd_lane_queue.prove txd_lane_queue.cover \
   txd_warp_sched.cover txd_xpipe_addr.prove txd_xpipe_alloc.prove \
-  txd_mshr.cover txd_l2_bank.ci txd_l2_bank.cover txd_match_merge.ci txd_match_merge.cover
-FORMAL_CI_TIMEOUT ?= 360
+  txd_mshr.prove txd_mshr.cover txd_l2_bank.ci txd_l2_bank.cover txd_match_merge.ci txd_match_merge.cover
+# The CI budget is CPU time. The wall-clock limit only stops a run that hangs,
+# and is loose because a loaded machine stretches the wall time of every run.
+FORMAL_CI_CPU ?= 180
+FORMAL_CI_TIMEOUT ?= 900
 
 formal: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	$(if $(FORMAL_PROOFS),,$(error no proof in formal/))
@@ -125,13 +135,15 @@ formal: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	  $(addprefix formal-run-,$(FORMAL_RUNS))
 
 formal-ci: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
-	@echo "formal-ci: $(words $(FORMAL_CI)) proof and cover runs, $(FORMAL_JOBS) at a time, each within $(FORMAL_CI_TIMEOUT) s"
-	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) FORMAL_RUN_TIMEOUT=$(FORMAL_CI_TIMEOUT) \
+	@echo "formal-ci: $(words $(FORMAL_CI)) proof and cover runs, $(FORMAL_JOBS) at a time, each within $(FORMAL_CI_CPU) s of CPU and $(FORMAL_CI_TIMEOUT) s"
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) FORMAL_RUN_TIMEOUT=$(FORMAL_CI_TIMEOUT) FORMAL_RUN_CPU=$(FORMAL_CI_CPU) \
 	  $(addprefix formal-run-,$(FORMAL_CI))
 
-# Run one task of one proof, give its mode and depth, and fail on a timeout
-# or on any result other than a pass
+# Run one task of one proof, give its mode, depth and CPU time, and fail on a
+# timeout, on a CPU time over FORMAL_RUN_CPU seconds where that is set, or on any
+# result other than a pass
 FORMAL_RUN_TIMEOUT ?= $(FORMAL_TIMEOUT)
+FORMAL_RUN_CPU ?=
 formal-run-%: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	@p=$(basename $*); t=$(patsubst .%,%,$(suffix $*)); d=$(BUILD)/formal/$$p-$$t; \
 	test -f formal/$$p.sby || { echo "formal: no proof formal/$$p.sby"; exit 1; }; \
@@ -146,7 +158,11 @@ formal-run-%: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	  | sed "s/^SBY [0-9:]* \[[^]]*\] /formal: $$p $$t: /"; \
 	if [ $$rc -eq 124 ]; then echo "formal: $$p $$t timed out after $(FORMAL_RUN_TIMEOUT) s"; fi; \
 	if [ $$rc -ne 0 ]; then echo "formal: $$p $$t FAILED (rc $$rc) after $$secs s, log in $$d.log"; exit 1; fi; \
-	echo "formal: $$p $$t passed, $$mode by $$engine, depth $$depth, in $$secs s"
+	cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\))$$/\1/p' $$d.log | tail -n 1); \
+	if [ -z "$$cpu" ]; then echo "formal: $$p $$t FAILED, no CPU time in $$d.log"; exit 1; fi; \
+	if [ -n "$(FORMAL_RUN_CPU)" ] && [ $$cpu -gt $(FORMAL_RUN_CPU) ]; then \
+	  echo "formal: $$p $$t FAILED, $$cpu s of CPU is over the budget of $(FORMAL_RUN_CPU) s"; exit 1; fi; \
+	echo "formal: $$p $$t passed, $$mode by $$engine, depth $$depth, in $$secs s, $$cpu s of CPU"
 
 # Shrink the package sizes for the proofs, and fail if the edits no longer apply
 $(FORMAL_PKG): rtl/pkg/txd_pkg.sv formal/small_sizes.sed
@@ -166,7 +182,8 @@ $(FORMAL_MATCH_PKG): $(FORMAL_PKG) formal/match_sizes.sed
 mutants mutants-ci:
 	$(MAKE) --no-print-directory -j $(J) cases
 	$(PYTHON) dv/mutants/run.py -j $(J) --timeout $(MUTANT_TIMEOUT) \
-	  --sim '$(SIM_CMD)' $(if $(filter mutants-ci,$@),--ci) $(if $(ROWS),--rows $(ROWS))
+	  --sim '$(SIM_CMD)' $(if $(filter mutants-ci,$@),--ci) $(if $(ROWS),--rows $(ROWS)) \
+	  $(if $(MUTANT_BASELINE),--baseline-from $(MUTANT_BASELINE))
 
 # Check and show the tools
 tools:

@@ -13,6 +13,7 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TIMES = "dv/test_times.tsv"
 
 
 def read_lines(path):
@@ -47,6 +48,29 @@ def read_known():
     if not os.path.exists(path):
         return {}
     return {words[0]: " ".join(words[1:]) for _, words in read_lines(path)}
+
+
+def read_times(path=TIMES):
+    """Seconds of each test in an earlier run, used to start the longest first"""
+    times = {}
+    if os.path.exists(path):
+        for number, words in read_lines(path):
+            try:
+                times[words[0]] = float(words[1])
+            except (IndexError, ValueError):
+                sys.exit(f"{path}:{number}: expected NAME SECONDS")
+    return times
+
+
+def save_times(path, measured):
+    times = read_times(path)
+    times.update(measured)
+    with open(path, "w") as f:
+        f.write("# NAME SECONDS: CPU time of each test in its last run, written by dv/run_tests.py.\n"
+                "# A copy from a full run of make test is kept as dv/test_times.tsv, from which\n"
+                "# the runner starts the longest tests first.\n")
+        for name in sorted(times):
+            f.write(f"{name} {times[name]:.0f}\n")
 
 
 def command(template, test, folder):
@@ -87,14 +111,25 @@ def run(test, template, timeout):
             process = subprocess.Popen(words, stdin=subprocess.DEVNULL, stdout=out,
                                        stderr=subprocess.STDOUT, start_new_session=True)
         except OSError as error:
-            return f"cannot start: {error}", log, 0.0
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return f"timed out after {timeout} s", log, time.monotonic() - start
-    return verdict(process.returncode, log), log, time.monotonic() - start
+            return f"cannot start: {error}", log, 0.0, 0.0
+        # Wait for the test and take its CPU time with its exit status
+        cpu = 0.0
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                cpu = usage.ru_utime + usage.ru_stime
+                reason = verdict(process.returncode, log)
+                break
+            if time.monotonic() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                reason = f"timed out after {timeout} s"
+                break
+            time.sleep(0.2)
+    with open(os.path.join(folder, "verdict.txt"), "w") as f:
+        f.write("PASS\n" if reason is None else reason + "\n")
+    return reason, log, time.monotonic() - start, cpu
 
 
 def main():
@@ -103,6 +138,8 @@ def main():
     parser.add_argument("-j", type=int, default=4, help="tests run at once")
     parser.add_argument("--timeout", type=float, default=600, help="wall seconds per test")
     parser.add_argument("--only", nargs="+", metavar="NAME", help="run only these tests")
+    parser.add_argument("--save-times", metavar="FILE", default=os.path.join("build", "test", "times.tsv"),
+                        help="record the time of every finished test in FILE, which dv/test_times.tsv copies")
     options = parser.parse_args()
     os.chdir(ROOT)
 
@@ -121,19 +158,24 @@ def main():
         tests = {name: test for name, test in tests.items() if not test["by_name"]}
     print(f"running {len(tests)} tests, {options.j} at a time")
 
-    # Start one test of each build first, so that the others reuse its image
+    # Start the longest test of each build first, so that the others reuse its image,
+    # and then the rest longest first. A test with no recorded time counts as the longest.
     def build_key(test):
         return (test["top"], test["files"], tuple(arg for arg in test["args"] if arg.startswith("+define+")))
 
-    waiting = list(tests.values())
+    expected = read_times()
+    unknown = max(expected.values(), default=0.0) + 1.0
+
+    def cost(test):
+        return expected.get(test["name"], unknown)
+
+    groups = {}
+    for test in tests.values():
+        groups.setdefault(build_key(test), []).append(test)
+    for members in groups.values():
+        max(members, key=cost)["leader"] = True
+    waiting = sorted(tests.values(), key=lambda test: (not test.get("leader"), -cost(test)))
     built = set()
-    leaders = set()
-    for test in waiting:
-        key = build_key(test)
-        if key not in leaders:
-            leaders.add(key)
-            test["leader"] = True
-    waiting.sort(key=lambda test: not test.get("leader"))
     compiling = set()
 
     def next_test():
@@ -147,6 +189,8 @@ def main():
 
     # Run and report as each ends
     passed = failed = known_failing = 0
+    measured = {}
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.j)) as pool:
         jobs = {}
         while waiting or jobs:
@@ -160,17 +204,29 @@ def main():
                 test = jobs.pop(job)
                 name = test["name"]
                 built.add(build_key(test))
-                reason, log, seconds = job.result()
+                reason, log, seconds, cpu = job.result()
+                if not (reason or "").startswith(("timed out", "cannot start")):
+                    measured[name] = cpu
                 if reason is None:
                     passed += 1
                     note = ", listed as failing: trim known_failing.list" if name in known else ""
-                    print(f"PASS  {name} ({seconds:.1f} s{note})", flush=True)
+                    print(f"PASS  {name} ({seconds:.1f} s, {cpu:.1f} s of CPU{note})", flush=True)
                 elif name in known:
                     known_failing += 1
-                    print(f"KNOWN {name}: {reason} ({known[name]}); {log}", flush=True)
+                    print(f"KNOWN {name}: {reason} ({known[name]}) ({seconds:.1f} s, {cpu:.1f} s of CPU); {log}",
+                          flush=True)
                 else:
                     failed += 1
-                    print(f"FAIL  {name}: {reason}; {log}", flush=True)
+                    print(f"FAIL  {name}: {reason} ({seconds:.1f} s, {cpu:.1f} s of CPU); {log}", flush=True)
+
+    # Name the tests that take longest
+    if measured:
+        longest = sorted(measured.items(), key=lambda item: -item[1])[:10]
+        print(f"tests done after {time.monotonic() - start:.0f} s, {sum(measured.values()):.0f} s of CPU; "
+              "longest in CPU time: " + ", ".join(f"{name} {seconds:.0f} s" for name, seconds in longest))
+    if measured and options.save_times:
+        os.makedirs(os.path.dirname(options.save_times) or ".", exist_ok=True)
+        save_times(options.save_times, measured)
 
     if len(tests) == 0:
         print("no test ran")

@@ -28,6 +28,14 @@ BINDS = {
     "txd_l1_bank": ["dv/coverage/txd_cover_l1_bank.sv", "dv/coverage/bind_txd_l1_bank.sv"],
     "txd_cluster": ["dv/coverage/txd_cover_cluster.sv", "dv/coverage/bind_txd_cluster.sv"],
     "txd_core": ["dv/coverage/txd_cover_core.sv", "dv/coverage/bind_txd_core.sv"],
+    "txd_payload_buf": ["dv/coverage/txd_cover_payload_buf.sv", "dv/coverage/bind_txd_payload_buf.sv"],
+}
+
+# Options of single testbenches. Verilator unrolls the lane and bank loops of the
+# transition pipeline testbench's checks into every inlined call and runs out of
+# memory, so that testbench is built with its loops kept as loops.
+TB_OPTIONS = {
+    "tb_xpipe": ["--unroll-count", "1", "--unroll-stmts", "1"],
 }
 
 
@@ -98,7 +106,7 @@ def build_command(key, jobs, cflags):
     words = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
              "--timescale", "1ns/1ps", "--threads", "1", "-j", str(jobs), "--output-groups", str(4 * jobs),
              "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", top, "-Mdir", folder,
-             "-CFLAGS", cflags, config, "-f", files] + list(defines) + extra
+             "-CFLAGS", cflags] + TB_OPTIONS.get(top, []) + [config, "-f", files] + list(defines) + extra
     return words, folder, extra + [config]
 
 
@@ -582,14 +590,29 @@ def main():
     absent = [path for path in modules if path not in per_file and path in seen]
     for path in absent:
         log(f"coverage: only failed runs reached {path}")
+    # Every RTL file of the shipped builds that has an always block must be measured.
+    # A top of instances only gets no point at all. The macro models are left out,
+    # because the macro sizes that a build uses depend on its array sizes.
+    shipped = set()
+    for listing in ("rtl/txd_inline.f", "rtl/txd_lookaside.f"):
+        for path in expand_files(listing):
+            if path.startswith("rtl/") and not path.startswith("rtl/lib/macros/"):
+                with open(path, errors="replace") as f:
+                    if re.search(r"^\s*always(_ff|_comb|_latch)?\b", f.read(), re.M):
+                        shipped.add(path)
+    unmeasured = []
     for path in modules:
         if path not in per_file and path not in seen:
             log(f"coverage: no run has points in {path}")
+            if path in shipped:
+                unmeasured.append(path)
 
     # Verdict
     problems = []
     if absent:
         problems.append(f"{len(absent)} RTL files have no data and are not in the figure")
+    if unmeasured:
+        problems.append(f"{len(unmeasured)} RTL files of the shipped builds have no data: {' '.join(unmeasured)}")
     if failed:
         problems.append(f"{len(failed)} runs failed: {' '.join(failed)}")
     missing_data = sorted(set(not_run) - set(failed))
