@@ -1,0 +1,60 @@
+#!/bin/bash
+# Equivalence of a netlist with its RTL
+#
+# Usage: eqcheck.sh TOP FILE_LIST NETLIST FOLDER LIBS...
+# The checker refuses inputs in its working folder and paths through symbolic
+# links, so it runs in the real path of FOLDER with its inputs in FOLDER/in.
+
+set -euo pipefail
+
+top=$1
+file_list=$2
+netlist=$3
+folder=$4
+shift 4
+libs=("$@")
+
+mkdir -p "$folder/in"
+folder=$(realpath "$folder")
+rm -f "$folder/in/ref.v" "$folder/in/ref.v.boxes" "$folder/report.json"
+
+# Write the reference from the RTL
+echo "eqcheck: $top: reference from $file_list"
+lib_options=()
+for lib in "${libs[@]}"; do
+  lib_options+=(--lib "$lib")
+done
+gatesyn ref --top "$top" --ignore-assertions "${lib_options[@]}" \
+  --findings "$folder/findings.txt" -o "$folder/in/ref.v" -f "$file_list" \
+  > "$folder/ref.log" 2>&1 || { tail -n 20 "$folder/ref.log"; exit 1; }
+cp "$netlist" "$folder/in/net.v"
+
+# Write the job
+quoted_libs=$(printf "'%s', " "${libs[@]}")
+cat > "$folder/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${quoted_libs%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['i_clk']
+budget_wall_s: ${EQCHECK_WALL_S:-1800}
+report_json: 'report.json'
+JOB
+
+# Prove; only exit 0 passes
+echo "eqcheck: $top: proving $netlist, log in $folder/eqcheck.log"
+cd "$folder"
+rc=0
+eqcheck --config job.yaml > eqcheck.log 2>&1 || rc=$?
+grep -h "Verdict" eqcheck.log | sed "s/^.*Verdict: /eqcheck: $top: /" || true
+if [ "$rc" -ne 0 ]; then
+  tail -n 20 eqcheck.log
+  echo "eqcheck: $top: FAILED (exit $rc)"
+  exit 1
+fi
+echo "eqcheck: $top: equivalent"
