@@ -20,7 +20,8 @@ COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_CFLAGS ?= -O0
 BUILD := build
 
-.PHONY: ci lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci tools clean cases selftest synth
+.PHONY: ci lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci tools clean cases selftest synth \
+  pnr gate
 
 # Lint, elaboration and the CI proofs run beside the tests. The mutants and the
 # coverage runs follow, side by side at half the parallel count each, to keep
@@ -90,6 +91,45 @@ synth-unit-%:
 	@echo "synth: $* alone, log in $(BUILD)/synth/unit/$*.log"
 	$(call SYNTH,$*,$(FLIST_txd_inline_top),$(BUILD)/synth/unit/$*,)
 	$(call SYNTH_SUMMARY,$*,$(BUILD)/synth/unit/$*,,make synth-unit-$*,$(BUILD)/synth/unit/$*.txt)
+
+# Lay out the reduced build (syn/layout.f) unit by unit: synthesis of the
+# unit alone, the stock flow on ASAP7 from syn/config.mk and syn/txd.sdc, then
+# its figures. A unit that misses fails its target, and the others still run.
+PNR_FLIST ?= syn/layout.f
+PNR_UNITS ?= txd_axi_master txd_egress_inline txd_ctrl txd_ingress txd_l2 txd_payload_buf \
+  txd_match txd_opcoll txd_xpipe txd_fcm
+PNR := $(BUILD)/pnr
+pnr:
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	@mkdir -p $(PNR)/$*
+	@echo "pnr: synthesis of $*, log in $(PNR)/$*/synth.log"
+	$(call SYNTH,$*,$(PNR_FLIST),$(PNR)/$*/synth,)
+	@echo "pnr: layout of $*, log in $(PNR)/$*/flow.log"
+	$(call LAYOUT,$*,$(PNR)/$*/synth/netlist.v,$(PNR)/$*/flow)
+	$(call EQCHECK,$*,$(PNR_FLIST),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/eqcheck)
+	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow
+
+# Synthesize the reduced build whole, with the units of make synth kept, for
+# the gate-level runs
+GATE_NETLIST := $(PNR)/txd_inline_top/synth/netlist.v
+GATE_TESTS ?= gate_smoke gate_table_err gate_version
+GATE_TIMEOUT ?= 3600
+$(GATE_NETLIST):
+	@mkdir -p $(PNR)/txd_inline_top
+	@echo "gate: synthesis of the reduced build, log in $(PNR)/txd_inline_top/synth.log"
+	$(call SYNTH,txd_inline_top,$(PNR_FLIST),$(PNR)/txd_inline_top/synth,$(SYNTH_UNITS_txd_inline_top))
+
+# Run top-level tests on that netlist from unknown values, with the ASAP7
+# cell models
+$(BUILD)/gate/cells.f:
+	@mkdir -p $(dir $@)
+	ls $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v $(PLATFORM_DIR)/verilog/stdcell/empty.v > $@
+
+gate: $(GATE_NETLIST) $(BUILD)/gate/cells.f
+	$(MAKE) --no-print-directory -j $(J) cases
+	$(PYTHON) dv/run_tests.py -j $(J) --timeout $(GATE_TIMEOUT) --sim '$(GATE_SIM_CMD)' --only $(GATE_TESTS)
 
 # Model-check every protocol model
 MODELS := $(wildcard model/*.m)
