@@ -40,8 +40,8 @@ endmodule
 bind txd_inline_top txd_gate_known #(
     .CONTROL_W(14)
 ) u_gate_known (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
     .i_control({
       o_s_axis_tready,
       o_m_axis_tvalid,
