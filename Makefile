@@ -21,7 +21,7 @@ COVERAGE_CFLAGS ?= -O0
 BUILD := build
 
 .PHONY: ci lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci tools clean cases selftest synth \
-  pnr gate
+  pnr gate gate-sim gate-eqcheck
 
 # Lint, elaboration and the CI proofs run beside the tests. The mutants and the
 # coverage runs follow, side by side at half the parallel count each, to keep
@@ -112,10 +112,11 @@ pnr-%:
 	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow
 
 # Synthesize the reduced build whole, with the units of make synth kept, for
-# the gate-level runs
+# the gate-level runs and the equivalence check
 GATE_NETLIST := $(PNR)/txd_inline_top/synth/netlist.v
 GATE_TESTS ?= gate_smoke gate_table_err gate_version
 GATE_TIMEOUT ?= 3600
+GATE_J ?= 2
 $(GATE_NETLIST):
 	@mkdir -p $(PNR)/txd_inline_top
 	@echo "gate: synthesis of the reduced build, log in $(PNR)/txd_inline_top/synth.log"
@@ -127,9 +128,15 @@ $(BUILD)/gate/cells.f:
 	@mkdir -p $(dir $@)
 	ls $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v $(PLATFORM_DIR)/verilog/stdcell/empty.v > $@
 
-gate: $(GATE_NETLIST) $(BUILD)/gate/cells.f
+gate: gate-sim gate-eqcheck
+
+gate-sim: $(GATE_NETLIST) $(BUILD)/gate/cells.f
 	$(MAKE) --no-print-directory -j $(J) cases
-	$(PYTHON) dv/run_tests.py -j $(J) --timeout $(GATE_TIMEOUT) --sim '$(GATE_SIM_CMD)' --only $(GATE_TESTS)
+	$(PYTHON) dv/run_tests.py -j $(GATE_J) --timeout $(GATE_TIMEOUT) --sim '$(GATE_SIM_CMD)' --only $(GATE_TESTS)
+
+# Prove the whole netlist equal to the RTL of the reduced build
+gate-eqcheck: $(GATE_NETLIST)
+	$(call EQCHECK,txd_inline_top,$(PNR_FLIST),$(GATE_NETLIST),$(PNR)/txd_inline_top/eqcheck)
 
 # Model-check every protocol model
 MODELS := $(wildcard model/*.m)

@@ -37,10 +37,10 @@ Every size is a parameter of the package ``txd_pkg``. The build macros in ``txd_
      - 128 KiB
    * - Payload buffer
      - 512 KiB, 2,048 pages of 256 bytes, 16 banks
-     - same
+     - 64 KiB, 256 pages
    * - Flow context cache
      - 8,192 contexts of 32 bytes, 4-way
-     - same
+     - 256 contexts
    * - Flows, groups per slot, profiles
      - 2^20, 16, 64
      - same
