@@ -77,6 +77,9 @@ set_reset_inputs i_rst_n
 set_design_rules -same_polarity
 
 # Design and constraints
+foreach module [env_list SYNTH_BLACKBOX] {
+  lappend rtl_options -blackbox $module
+}
 read_rtl -top $top -ignore_assertions {*}$rtl_options {*}$rtl_files
 foreach sdc [env_list SYNTH_SDC] {
   read_sdc $sdc

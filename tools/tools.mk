@@ -69,3 +69,6 @@ EQCHECK = EQCHECK_WALL_S=$(EQCHECK_WALL_S) tools/eqcheck.sh $(1) $(2) $(3) $(4) 
 
 # Gate-level runs start from unknown values and leave out the cells' delays
 GATE_SIM_CMD = $(SIM_TEST_CMD) -nospecify
+
+# Synthesis as above, with the modules of $(5) left as black boxes
+SYNTH_BOXED = SYNTH_BLACKBOX='$(5)' $(SYNTH)
