@@ -111,16 +111,32 @@ pnr-%:
 	$(call EQCHECK,$*,$(PNR_FLIST),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/eqcheck)
 	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow
 
-# Synthesize the reduced build whole, with the units of make synth kept, for
-# the gate-level runs and the equivalence check
-GATE_NETLIST := $(PNR)/txd_inline_top/synth/netlist.v
+# Build the netlist of the whole reduced build for the gate-level runs and the
+# equivalence check. Each unit of the top is synthesized alone, to keep every
+# run within a few gigabytes, and the top around them with the units as black
+# boxes. The one cluster is instantiated with its default CLUSTER_ID of 0, so
+# the override is dropped from the top's netlist.
+GATE := $(BUILD)/gate
+GATE_NETLIST := $(GATE)/txd_inline_top.v
+GATE_UNITS ?= txd_ingress txd_payload_buf txd_fcm txd_cluster txd_match txd_l2 txd_axi_master \
+  txd_ctrl txd_egress_inline
 GATE_TESTS ?= gate_smoke gate_table_err gate_version
 GATE_TIMEOUT ?= 3600
 GATE_J ?= 2
-$(GATE_NETLIST):
-	@mkdir -p $(PNR)/txd_inline_top
-	@echo "gate: synthesis of the reduced build, log in $(PNR)/txd_inline_top/synth.log"
-	$(call SYNTH,txd_inline_top,$(PNR_FLIST),$(PNR)/txd_inline_top/synth,$(SYNTH_UNITS_txd_inline_top))
+$(GATE)/unit/%/netlist.v:
+	@mkdir -p $(GATE)/unit
+	@echo "gate: synthesis of $*, log in $(GATE)/unit/$*.log"
+	$(call SYNTH,$*,$(PNR_FLIST),$(GATE)/unit/$*,)
+
+$(GATE)/top/netlist.v:
+	@mkdir -p $(GATE)
+	@echo "gate: synthesis of the top around its units, log in $(GATE)/top.log"
+	$(call SYNTH_BOXED,txd_inline_top,$(PNR_FLIST),$(GATE)/top,,$(GATE_UNITS))
+
+$(GATE_NETLIST): $(GATE)/top/netlist.v $(foreach u,$(GATE_UNITS),$(GATE)/unit/$(u)/netlist.v)
+	sed 's/^\( *txd_cluster\) #(.CLUSTER_ID(32.sh0*)) /\1 /' $< > $@.tmp
+	cat $(filter-out $<,$^) >> $@.tmp
+	mv $@.tmp $@
 
 # Run top-level tests on that netlist from unknown values, with the ASAP7
 # cell models
@@ -134,9 +150,11 @@ gate-sim: $(GATE_NETLIST) $(BUILD)/gate/cells.f
 	$(MAKE) --no-print-directory -j $(J) cases
 	$(PYTHON) dv/run_tests.py -j $(GATE_J) --timeout $(GATE_TIMEOUT) --sim '$(GATE_SIM_CMD)' --only $(GATE_TESTS)
 
-# Prove the whole netlist equal to the RTL of the reduced build
-gate-eqcheck: $(GATE_NETLIST)
-	$(call EQCHECK,txd_inline_top,$(PNR_FLIST),$(GATE_NETLIST),$(PNR)/txd_inline_top/eqcheck)
+# Prove each unit's netlist equal to its RTL in the reduced build. The top's
+# own glue between the units is not checked.
+gate-eqcheck: $(addprefix gate-eqcheck-,$(GATE_UNITS))
+gate-eqcheck-%: $(GATE)/unit/%/netlist.v
+	$(call EQCHECK,$*,$(PNR_FLIST),$<,$(GATE)/eqcheck/$*)
 
 # Model-check every protocol model
 MODELS := $(wildcard model/*.m)

@@ -13,7 +13,7 @@ rtl/lib/macros/fakeregfile_128x64.sv
 rtl/lib/macros/fakeregfile_32x46.sv
 rtl/lib/macros/fakeregfile_64x64.sv
 -f build/gate/cells.f
-build/pnr/txd_inline_top/synth/netlist.v
+build/gate/txd_inline_top.v
 +incdir+dv/top
 dv/top/txd_ref_pkg.sv
 dv/top/txd_tb_if.sv
