@@ -2,7 +2,8 @@
 # Equivalence of a netlist with its RTL
 #
 # Usage: eqcheck.sh TOP FILE_LIST NETLIST FOLDER LIBS...
-# The checker refuses inputs in its working folder and paths through symbolic
+# EQCHECK_HINTS may name the folder of synthesis stages of the netlist, which
+# the checker takes as hints. The checker refuses inputs in its working folder and paths through symbolic
 # links, so it runs in the real path of FOLDER with its inputs in FOLDER/in.
 
 set -euo pipefail
@@ -16,7 +17,7 @@ libs=("$@")
 
 mkdir -p "$folder/in"
 folder=$(realpath "$folder")
-rm -f "$folder/in/ref.v" "$folder/in/ref.v.boxes" "$folder/report.json"
+rm -rf "$folder/in/ref.v" "$folder/in/ref.v.boxes" "$folder/in/stages" "$folder/report.json"
 
 # Write the reference from the RTL
 echo "eqcheck: $top: reference from $file_list"
@@ -28,6 +29,11 @@ gatesyn ref --top "$top" --ignore-assertions "${lib_options[@]}" \
   --findings "$folder/findings.txt" -o "$folder/in/ref.v" -f "$file_list" \
   > "$folder/ref.log" 2>&1 || { tail -n 20 "$folder/ref.log"; exit 1; }
 cp "$netlist" "$folder/in/net.v"
+hints=
+if [ -n "${EQCHECK_HINTS:-}" ]; then
+  cp -r "$EQCHECK_HINTS" "$folder/in/stages"
+  hints="hints: ['in/stages']"
+fi
 
 # Write the job
 quoted_libs=$(printf "'%s', " "${libs[@]}")
@@ -44,6 +50,7 @@ coarse_cells: true
 clock: ['i_clk']
 budget_wall_s: ${EQCHECK_WALL_S:-1800}
 report_json: 'report.json'
+$hints
 JOB
 
 # Prove; only exit 0 passes

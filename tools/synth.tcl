@@ -87,7 +87,11 @@ foreach sdc [env_list SYNTH_SDC] {
 
 # Build
 puts "synth: building $top"
-synthesize
+set synth_options {}
+if {[env_list SYNTH_STAGES] ne {}} {
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
+synthesize {*}$synth_options
 
 # Reports
 report_results > $out_dir/results.txt

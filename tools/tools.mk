@@ -63,12 +63,16 @@ LAYOUT = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   > $(3).log 2>&1 || { tail -n 40 $(3).log; exit 1; }
 
 # Equivalence of netlist $(3) of top $(1) with its RTL from file list $(2),
-# checked in folder $(4)
+# checked in folder $(4), with the synthesis stages of $(5) as hints
 EQCHECK_WALL_S ?= 1800
-EQCHECK = EQCHECK_WALL_S=$(EQCHECK_WALL_S) tools/eqcheck.sh $(1) $(2) $(3) $(4) $(SYNTH_LIBS)
+EQCHECK = EQCHECK_WALL_S=$(EQCHECK_WALL_S) EQCHECK_HINTS=$(5) \
+  tools/eqcheck.sh $(1) $(2) $(3) $(4) $(SYNTH_LIBS)
 
 # Gate-level runs start from unknown values and leave out the cells' delays
 GATE_SIM_CMD = $(SIM_TEST_CMD) -nospecify
 
 # Synthesis as above, with the modules of $(5) left as black boxes
 SYNTH_BOXED = SYNTH_BLACKBOX='$(5)' $(SYNTH)
+
+# Synthesis as above, keeping its stages in folder $(5) for the equivalence check
+SYNTH_STAGED = SYNTH_STAGES=$(5) $(SYNTH)
