@@ -105,10 +105,10 @@ pnr:
 pnr-%:
 	@mkdir -p $(PNR)/$*
 	@echo "pnr: synthesis of $*, log in $(PNR)/$*/synth.log"
-	$(call SYNTH,$*,$(PNR_FLIST),$(PNR)/$*/synth,)
+	$(call SYNTH_STAGED,$*,$(PNR_FLIST),$(PNR)/$*/synth,,$(PNR)/$*/stages)
 	@echo "pnr: layout of $*, log in $(PNR)/$*/flow.log"
 	$(call LAYOUT,$*,$(PNR)/$*/synth/netlist.v,$(PNR)/$*/flow)
-	$(call EQCHECK,$*,$(PNR_FLIST),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/eqcheck)
+	$(call EQCHECK,$*,$(PNR_FLIST),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/eqcheck,$(PNR)/$*/stages)
 	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow
 
 # Build the netlist of the whole reduced build for the gate-level runs and the
@@ -126,7 +126,7 @@ GATE_J ?= 2
 $(GATE)/unit/%/netlist.v:
 	@mkdir -p $(GATE)/unit
 	@echo "gate: synthesis of $*, log in $(GATE)/unit/$*.log"
-	$(call SYNTH,$*,$(PNR_FLIST),$(GATE)/unit/$*,)
+	$(call SYNTH_STAGED,$*,$(PNR_FLIST),$(GATE)/unit/$*,,$(GATE)/unit/$*.stages)
 
 $(GATE)/top/netlist.v:
 	@mkdir -p $(GATE)
@@ -154,7 +154,7 @@ gate-sim: $(GATE_NETLIST) $(BUILD)/gate/cells.f
 # own glue between the units is not checked.
 gate-eqcheck: $(addprefix gate-eqcheck-,$(GATE_UNITS))
 gate-eqcheck-%: $(GATE)/unit/%/netlist.v
-	$(call EQCHECK,$*,$(PNR_FLIST),$<,$(GATE)/eqcheck/$*)
+	$(call EQCHECK,$*,$(PNR_FLIST),$<,$(GATE)/eqcheck/$*,$(wildcard $(GATE)/unit/$*.stages))
 
 # Model-check every protocol model
 MODELS := $(wildcard model/*.m)
