@@ -17,7 +17,7 @@ export ADDITIONAL_LIBS = $(foreach m,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Slow and fast corners; the macros have one view, used in both
+# Slow and fast corners. The macros have one view, used at both.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -34,7 +34,7 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Hold is fixed at the fast corner with a small margin
+# Repair hold with a margin of 10 ps
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 0
 
