@@ -64,8 +64,8 @@ LAYOUT = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 # Equivalence of netlist $(3) of top $(1) with its RTL from file list $(2),
 # checked in folder $(4), with the synthesis stages of $(5) as hints
-EQCHECK_WALL_S ?= 1800
-EQCHECK = EQCHECK_WALL_S=$(EQCHECK_WALL_S) EQCHECK_HINTS=$(5) \
+EQUIV_WALL_S ?= 1800
+EQUIV = EQCHECK_WALL_S=$(EQUIV_WALL_S) EQCHECK_HINTS=$(5) \
   tools/eqcheck.sh $(1) $(2) $(3) $(4) $(SYNTH_LIBS)
 
 # Gate-level runs start from unknown values and leave out the cells' delays
