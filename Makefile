@@ -21,7 +21,7 @@ COVERAGE_CFLAGS ?= -O0
 BUILD := build
 
 .PHONY: ci lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci tools clean cases selftest synth \
-  pnr gate gate-sim gate-eqcheck
+  pnr gate gate-sim gate-equiv
 
 # Lint, elaboration and the CI proofs run beside the tests. The mutants and the
 # coverage runs follow, side by side at half the parallel count each, to keep
@@ -108,7 +108,7 @@ pnr-%:
 	$(call SYNTH_STAGED,$*,$(PNR_FLIST),$(PNR)/$*/synth,,$(PNR)/$*/stages)
 	@echo "pnr: layout of $*, log in $(PNR)/$*/flow.log"
 	$(call LAYOUT,$*,$(PNR)/$*/synth/netlist.v,$(PNR)/$*/flow)
-	$(call EQCHECK,$*,$(PNR_FLIST),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/eqcheck,$(PNR)/$*/stages)
+	$(call EQUIV,$*,$(PNR_FLIST),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/equiv,$(PNR)/$*/stages)
 	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow
 
 # Build the netlist of the whole reduced build for the gate-level runs and the
@@ -144,7 +144,7 @@ $(BUILD)/gate/cells.f:
 	@mkdir -p $(dir $@)
 	ls $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v $(PLATFORM_DIR)/verilog/stdcell/empty.v > $@
 
-gate: gate-sim gate-eqcheck
+gate: gate-sim gate-equiv
 
 gate-sim: $(GATE_NETLIST) $(BUILD)/gate/cells.f
 	$(MAKE) --no-print-directory -j $(J) cases
@@ -152,9 +152,9 @@ gate-sim: $(GATE_NETLIST) $(BUILD)/gate/cells.f
 
 # Prove each unit's netlist equal to its RTL in the reduced build. The top's
 # own glue between the units is not checked.
-gate-eqcheck: $(addprefix gate-eqcheck-,$(GATE_UNITS))
-gate-eqcheck-%: $(GATE)/unit/%/netlist.v
-	$(call EQCHECK,$*,$(PNR_FLIST),$<,$(GATE)/eqcheck/$*,$(wildcard $(GATE)/unit/$*.stages))
+gate-equiv: $(addprefix gate-equiv-,$(GATE_UNITS))
+gate-equiv-%: $(GATE)/unit/%/netlist.v
+	$(call EQUIV,$*,$(PNR_FLIST),$<,$(GATE)/equiv/$*,$(wildcard $(GATE)/unit/$*.stages))
 
 # Model-check every protocol model
 MODELS := $(wildcard model/*.m)
