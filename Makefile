@@ -20,7 +20,8 @@ COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_CFLAGS ?= -O0
 BUILD := build
 
-.PHONY: ci ci-tests lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci tools clean cases selftest synth
+.PHONY: ci ci-tests lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci \
+  tools clean cases selftest synth pnr gate gate-sim gate-equiv
 
 # The test cases are made first. Lint, elaboration, the CI proofs, the tests and
 # the coverage runs then start side by side, so the coverage builds fill the
@@ -97,6 +98,70 @@ synth-unit-%:
 	@echo "synth: $* alone, log in $(BUILD)/synth/unit/$*.log"
 	$(call SYNTH,$*,$(FLIST_txd_inline_top),$(BUILD)/synth/unit/$*,)
 	$(call SYNTH_SUMMARY,$*,$(BUILD)/synth/unit/$*,,make synth-unit-$*,$(BUILD)/synth/unit/$*.txt)
+
+# Lay out the reduced build (syn/layout.f) unit by unit: synthesis of the
+# unit alone, the stock flow on ASAP7 from syn/config.mk and syn/txd.sdc, then
+# its figures. A unit that misses fails its target, and the others still run.
+PNR_FLIST ?= syn/layout.f
+PNR_UNITS ?= txd_axi_master txd_egress_inline txd_ctrl txd_ingress txd_l2 txd_payload_buf \
+  txd_match txd_opcoll txd_xpipe txd_fcm
+PNR := $(BUILD)/pnr
+pnr:
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	@mkdir -p $(PNR)/$*
+	@echo "pnr: synthesis of $*, log in $(PNR)/$*/synth.log"
+	$(call SYNTH_STAGED,$*,$(PNR_FLIST),$(PNR)/$*/synth,,$(PNR)/$*/stages)
+	@echo "pnr: layout of $*, log in $(PNR)/$*/flow.log"
+	$(call LAYOUT,$*,$(PNR)/$*/synth/netlist.v,$(PNR)/$*/flow)
+	$(call EQUIV,$*,$(PNR_FLIST),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/equiv,$(PNR)/$*/stages)
+	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow
+
+# Build the netlist of the whole reduced build for the gate-level runs and the
+# equivalence check. Each unit of the top is synthesized alone, to keep every
+# run within a few gigabytes, and the top around them with the units as black
+# boxes. The one cluster is instantiated with its default CLUSTER_ID of 0, so
+# the override is dropped from the top's netlist.
+GATE := $(BUILD)/gate
+GATE_NETLIST := $(GATE)/txd_inline_top.v
+GATE_UNITS ?= txd_ingress txd_payload_buf txd_fcm txd_cluster txd_match txd_l2 txd_axi_master \
+  txd_ctrl txd_egress_inline
+GATE_TESTS ?= gate_smoke gate_table_err gate_version
+GATE_TIMEOUT ?= 3600
+GATE_J ?= 2
+$(GATE)/unit/%/netlist.v:
+	@mkdir -p $(GATE)/unit
+	@echo "gate: synthesis of $*, log in $(GATE)/unit/$*.log"
+	$(call SYNTH_STAGED,$*,$(PNR_FLIST),$(GATE)/unit/$*,,$(GATE)/unit/$*.stages)
+
+$(GATE)/top/netlist.v:
+	@mkdir -p $(GATE)
+	@echo "gate: synthesis of the top around its units, log in $(GATE)/top.log"
+	$(call SYNTH_BOXED,txd_inline_top,$(PNR_FLIST),$(GATE)/top,,$(GATE_UNITS))
+
+$(GATE_NETLIST): $(GATE)/top/netlist.v $(foreach u,$(GATE_UNITS),$(GATE)/unit/$(u)/netlist.v)
+	sed 's/^\( *txd_cluster\) #(.CLUSTER_ID(32.sh0*)) /\1 /' $< > $@.tmp
+	cat $(filter-out $<,$^) >> $@.tmp
+	mv $@.tmp $@
+
+# Run top-level tests on that netlist from unknown values, with the ASAP7
+# cell models
+$(BUILD)/gate/cells.f:
+	@mkdir -p $(dir $@)
+	ls $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v $(PLATFORM_DIR)/verilog/stdcell/empty.v > $@
+
+gate: gate-sim gate-equiv
+
+gate-sim: $(GATE_NETLIST) $(BUILD)/gate/cells.f
+	$(MAKE) --no-print-directory -j $(J) cases
+	$(PYTHON) dv/run_tests.py -j $(GATE_J) --timeout $(GATE_TIMEOUT) --sim '$(GATE_SIM_CMD)' --only $(GATE_TESTS)
+
+# Prove each unit's netlist equal to its RTL in the reduced build. The top's
+# own glue between the units is not checked.
+gate-equiv: $(addprefix gate-equiv-,$(GATE_UNITS))
+gate-equiv-%: $(GATE)/unit/%/netlist.v
+	$(call EQUIV,$*,$(PNR_FLIST),$<,$(GATE)/equiv/$*,$(wildcard $(GATE)/unit/$*.stages))
 
 # Model-check every protocol model
 MODELS := $(wildcard model/*.m)

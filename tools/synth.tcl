@@ -77,6 +77,9 @@ set_reset_inputs i_rst_n
 set_design_rules -same_polarity
 
 # Design and constraints
+foreach module [env_list SYNTH_BLACKBOX] {
+  lappend rtl_options -blackbox $module
+}
 read_rtl -top $top -ignore_assertions {*}$rtl_options {*}$rtl_files
 foreach sdc [env_list SYNTH_SDC] {
   read_sdc $sdc
@@ -102,7 +105,11 @@ foreach unit $keep {
 
 # Build
 puts "synth: building $top"
-synthesize
+set synth_options {}
+if {[env_list SYNTH_STAGES] ne {}} {
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
+synthesize {*}$synth_options
 
 # Reports
 report_results > $out_dir/results.txt

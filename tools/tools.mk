@@ -58,3 +58,27 @@ SYNTH = test -z '$(SYNTH_MACROS_MISSING)' \
 # target $(4), into file $(5)
 SYNTH_SUMMARY = $(PYTHON) tools/synth_summary.py --top $(1) --reports $(2) --log $(2).log \
   --units '$(3)' --target '$(4)' -o $(5)
+
+# Layout by the stock OpenROAD flow, with the router's own program in place of
+# openroad. Unit $(1) from netlist $(2) into folder $(3), up to flow target $(4).
+LAYOUT_EXE ?= /usr/local/bin/laypnr
+LAYOUT_TARGET ?= finish
+LAYOUT = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(LAYOUT_EXE) \
+  LAYOUT_UNIT=$(1) LAYOUT_NETLIST=$(abspath $(2)) WORK_HOME=$(abspath $(3)) $(or $(4),$(LAYOUT_TARGET)) \
+  > $(3).log 2>&1 || { tail -n 40 $(3).log; exit 1; }
+
+# Equivalence of netlist $(3) of top $(1) with its RTL from file list $(2),
+# checked in folder $(4), with the synthesis stages of $(5) as hints
+EQUIV_WALL_S ?= 1800
+EQUIV = EQCHECK_WALL_S=$(EQUIV_WALL_S) EQCHECK_HINTS=$(5) \
+  tools/eqcheck.sh $(1) $(2) $(3) $(4) $(SYNTH_LIBS)
+
+# Gate-level runs start from unknown values and leave out the cells' delays
+GATE_SIM_CMD = $(SIM_TEST_CMD) -nospecify
+
+# Synthesis as above, with the modules of $(5) left as black boxes
+SYNTH_BOXED = SYNTH_BLACKBOX='$(5)' $(SYNTH)
+
+# Synthesis as above, keeping its stages in folder $(5) for the equivalence check
+SYNTH_STAGED = SYNTH_STAGES=$(5) $(SYNTH)
