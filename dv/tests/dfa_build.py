@@ -623,6 +623,48 @@ def random_literals(spec):
             for index in range(spec["count"])]
 
 
+CONTENT_LETTERS = "abcdefghijklmnopqrstuvwxyz"
+CONTENT_DIGITS = "0123456789"
+CONTENT_PUNCTUATION = " !\"#%&'()*+,-./:;<=>?@_"
+
+
+def content_rules(spec):
+    """Rules in the shape of intrusion-prevention content matches: printable text of 8 to 64
+    bytes, letters matched in either case, some with a digit class or a wildcard of one or
+    two bytes. Letters are written as a two-byte class, which keeps the byte classes under 64."""
+    rng = random.Random(spec.get("seed", 1))
+    low, high = spec.get("length", [8, 64])
+    class_pct = spec.get("class_pct", 10)
+    gap_pct = spec.get("gap_pct", 5)
+    alphabet = CONTENT_LETTERS * 3 + CONTENT_DIGITS + CONTENT_PUNCTUATION
+
+    def atom(char):
+        if char in CONTENT_LETTERS:
+            return f"[{char}{char.upper()}]"
+        if char in CONTENT_DIGITS:
+            return char
+        return "\\" + char
+
+    rules = []
+    for index in range(spec["count"]):
+        # Draw short lengths more often, as rule sets have them
+        length = low + int((high - low + 1) * rng.random() ** 2)
+        atoms = [atom(rng.choice(alphabet)) for _ in range(length)]
+
+        # Put a class over a few bytes, or a wildcard of bounded length between two halves
+        pick = rng.randrange(100)
+        if pick < class_pct and length >= 8:
+            span = rng.randint(1, 3)
+            first = rng.randint(4, length - span)
+            atoms[first:first + span] = ["[0-9]"] * span
+        elif pick < class_pct + gap_pct and length >= 12:
+            span = rng.randint(1, 2)
+            first = rng.randint(5, length - span - 4)
+            atoms[first:first + span] = ["."] * span
+        rules.append((spec["first_id"] + index, "".join(atoms)))
+    return rules
+
+
 def resting_state(dfa, prefix, rng, length=4096):
     """The state that random bytes after the prefix visit most, other than the start state."""
     _, state = dfa.scan(prefix)
@@ -642,11 +684,16 @@ def build_slot(image, spec, slot):
         rules = [(rule["id"], rule["re"]) for rule in group.get("rules", [])]
         if "literals" in group:
             rules += random_literals(group["literals"])
+        if "content" in group:
+            rules += content_rules(group["content"])
         if len({rule_id for rule_id, _ in rules}) != len(rules):
             raise BuildError(f"group {gid} repeats a rule ID")
         if any(not 0 <= rule_id < 0xFFFF for rule_id, _ in rules):
             raise BuildError(f"group {gid} has a rule ID outside 0 to 0xFFFE")
         dfa = Dfa(rules)
+        low, high = group.get("states", [0, MAX_STATES])
+        if not low <= dfa.num_states <= high:
+            raise BuildError(f"group {gid} has {dfa.num_states} states, the case asks for {low} to {high}")
         result["dfas"][gid] = dfa
         result["descriptors"][gid] = d = layout_group(image, dfa)
         if "hot_prefix" in group:
@@ -718,6 +765,7 @@ def write_case(case_path, out_dir):
     plants.txt       SVC HEXBYTES, strings that match a rule of the service class's groups, for
                      traffic made by the testbench
     openers.txt      SVC HEXBYTES, the first bytes of the case's flows of that service class
+    groups.txt       SLOT GROUP STATES CLASSES RULES, decimal, one line per group built
     """
     with open(case_path) as f:
         case = json.load(f)
@@ -756,6 +804,9 @@ def write_case(case_path, out_dir):
             raise BuildError(f"unknown fault {fault['kind']}")
         log(f"fault {fault}")
     image.dump(os.path.join(out_dir, "mem.txt"))
+    write_lines(os.path.join(out_dir, "groups.txt"),
+                [f"{slot} {gid} {dfa.num_states} {dfa.num_classes} {len(dfa.rules)}"
+                 for slot, built in enumerate(slots) for gid, dfa in sorted(built["dfas"].items())])
     write_lines(os.path.join(out_dir, "errors.txt"), [f"{low:x} {high:x}" for low, high in errors])
 
     # Program the slots

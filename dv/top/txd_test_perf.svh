@@ -1,5 +1,7 @@
 // Target, random-traffic and counter tests
 
+`include "txd_acct.svh"
+
 // Longest wait of a ready thread, filled in by the monitors bound to the lane queues
 class txd_ready_wait;
   static longint unsigned bound = 4096;
@@ -48,6 +50,17 @@ class txd_test_perf;
   bit drain = 1'b1;
   int unsigned feed_depth = 256;
   bit feeding;
+
+  // Conditions of the target traffic
+  int unsigned target_flows = 2048;
+  int unsigned group_states_min = 0;
+  int unsigned group_states_max = 0;
+
+  // Longest time without a completed segment while segments are in the block
+  int unsigned completion_bound = 20000;
+  longint unsigned completion_gap;
+  longint unsigned completion_gap_end;
+  bit watching;
 
   // Payload held in the block, sampled each cycle of the window
   longint unsigned occupancy_sum;
@@ -124,11 +137,12 @@ class txd_test_perf;
     env.dram.r_gap_pct = 0;
     env.dram.b_gap_pct = 0;
     quiet_ports();
-    cfg.num_flows = 2048;
+    cfg.num_flows = target_flows;
     cfg.fixed_range = 1'b1;
     cfg.len_min = 64;
     cfg.len_max = 1500;
     cfg.plant_per_mille = 10;
+    cfg.spread_plants = 1'b1;
     cfg.straddle_pct = 0;
     cfg.end_pct = 0;
     cfg.no_start_pct = 0;
@@ -183,6 +197,87 @@ class txd_test_perf;
       env.clocks(16);
     end
   endtask
+
+  // Watch for a long time with no segment completed while segments are in the block
+  task watch_completions();
+    longint unsigned done = env.released();
+    longint unsigned since = tb_cycle;
+    bit reported = 1'b0;
+    watching = 1'b1;
+    completion_gap = 0;
+    while (watching) begin
+      @(posedge env.sys.clk);
+      if (env.released() != done || env.segments_in() <= env.released()) begin
+        done = env.released();
+        since = tb_cycle;
+        continue;
+      end
+      if (tb_cycle - since > completion_gap) begin
+        completion_gap = tb_cycle - since;
+        completion_gap_end = tb_cycle;
+      end
+      if (!reported && tb_cycle - since > completion_bound) begin
+        reported = 1'b1;
+        tb_error($sformatf("no segment completed for %0d cycles with %0d segments in the block (%0d finished scanning, %0d started)",
+                           completion_bound, env.segments_in() - env.released(),
+                           txd_acct::segments_done, txd_acct::segments_started));
+      end
+    end
+  endtask
+
+  // Read the state counts of the case's groups
+  function void check_groups();
+    int fd = $fopen({env.cs.dir, "/groups.txt"}, "r");
+    string text;
+    int lines = 0;
+    if (fd == 0) begin
+      tb_error({"cannot open ", env.cs.dir, "/groups.txt"});
+      return;
+    end
+    while ($fgets(text, fd)) begin
+      int slot;
+      int group;
+      int states;
+      int classes;
+      int rules;
+      if ($sscanf(text, "%d %d %d %d %d", slot, group, states, classes, rules) != 5) begin
+        tb_error({"groups.txt: cannot read line ", text});
+        continue;
+      end
+      lines++;
+      tb_note($sformatf("slot %0d group %0d: %0d rules, %0d states, %0d byte classes", slot, group, rules,
+                        states, classes));
+      if (group_states_max > 0 && (states < group_states_min || states > group_states_max)) begin
+        tb_error($sformatf("group %0d has %0d states, the target traffic asks for %0d to %0d", group, states,
+                           group_states_min, group_states_max));
+      end
+    end
+    $fclose(fd);
+    if (lines == 0) tb_error("groups.txt lists no group");
+  endfunction
+
+  // Check the traffic made in the window against the target conditions
+  function void check_traffic(string what);
+    real share = gen.window_bytes > 0 ? real'(gen.window_planted) / real'(gen.window_bytes) : 0.0;
+    real draws = real'(gen.window_made);
+    real expected = real'(target_flows) * (1.0 - $exp(draws * $ln(1.0 - 1.0 / real'(target_flows))));
+    tb_note($sformatf("%s traffic: %0d segments of %0d to %0d bytes, %0d bytes, %0d planted (%.3f%%), %0d of %0d flows open, %0d flows in the window (%.0f expected)",
+                      what, gen.window_made, gen.window_min_len, gen.window_max_len, gen.window_bytes,
+                      gen.window_planted, 100.0 * share, gen.open_flows(), cfg.num_flows,
+                      gen.window_flows.num(), expected));
+    if (share < 0.009 || share > 0.011) begin
+      tb_error($sformatf("planted bytes are %.3f%% of the window's bytes, the target traffic asks for 0.9%% to 1.1%%",
+                         100.0 * share));
+    end
+    if (gen.window_made == 0 || gen.window_min_len < 64 || gen.window_max_len > 1500) begin
+      tb_error($sformatf("segments of %0d to %0d bytes in the window, the target traffic asks for 64 to 1,500",
+                         gen.window_min_len, gen.window_max_len));
+    end
+    if (cfg.num_flows != target_flows || real'(gen.window_flows.num()) < 0.95 * expected) begin
+      tb_error($sformatf("%0d flows in the window from a pool of %0d, expected %.0f from a pool of %0d",
+                         gen.window_flows.num(), cfg.num_flows, expected, target_flows));
+    end
+  endfunction
 
   task sample_occupancy(longint unsigned cycles);
     occupancy_sum = 0;
@@ -243,6 +338,7 @@ class txd_test_perf;
     real gbps;
     real dram_bytes;
     real occupancy_kib;
+    longint unsigned first_fill_reads;
 
     while (tb_cycle < env.traffic_start_cycle + warmup) begin
       longint unsigned left = env.traffic_start_cycle + warmup - tb_cycle;
@@ -253,6 +349,10 @@ class txd_test_perf;
     end
     take_snapshot(first);
     txd_ready_wait::clear();
+    gen.clear_window();
+    first_fill_reads = env.dram.fill_reads;
+    txd_acct::clear();
+    txd_acct::open = 1'b1;
     tb_note($sformatf("%s window of %0d cycles opens", what, window));
     fork
       sample_occupancy(window);
@@ -268,6 +368,7 @@ class txd_test_perf;
         end
       end
     join
+    txd_acct::open = 1'b0;
     take_snapshot(last);
 
     // Derive the figures
@@ -309,11 +410,16 @@ class txd_test_perf;
                         what, real'(last.host_reads - first.host_reads) * 64.0 / real'(last.start_cycle - first.start_cycle),
                         real'(last.host_writes - first.host_writes) / real'(last.start_cycle - first.start_cycle)));
     end
-    tb_note("hot-row hits: not counted by this block's counters");
     if (txd_ready_wait::count > 0) begin
       tb_note($sformatf("%s: longest wait of a ready thread %0d cycles, mean %.1f", what,
                         txd_ready_wait::longest, real'(txd_ready_wait::total) / real'(txd_ready_wait::count)));
     end
+    txd_acct::dram_lines = env.dram.fill_reads - first_fill_reads;
+    txd_acct::report(what, delta(first, last, CNT_STEPS));
+    tb_note($sformatf("%s: longest time without a completed segment %0d cycles, up to cycle %0d (bound %0d)",
+                      what, completion_gap, completion_gap_end, completion_bound));
+    check_traffic(what);
+    check_groups();
   endtask
 
   // Where the host stands on both rings
@@ -343,11 +449,15 @@ class txd_test_perf;
     real steps;
     real share;
     target_conditions();
+    group_states_min = 31000;
+    group_states_max = 34000;
     bring_up();
     fork
       feed();
+      watch_completions();
     join_none
     measure("throughput", steps, share);
+    watching = 1'b0;
     finish_window();
     if (steps < 62.5) begin
       tb_error($sformatf("throughput target missed: %.2f useful steps per cycle (%.1f Gb/s), target 62.5 (100 Gb/s)",
@@ -365,8 +475,10 @@ class txd_test_perf;
     bring_up();
     fork
       feed();
+      watch_completions();
     join_none
     measure(mix ? "utilization with 8 groups" : "utilization", steps, share);
+    watching = 1'b0;
     finish_window();
     if (share < 0.70) begin
       tb_error($sformatf("lane utilization target missed: %.1f%% of issue slots useful, target 70%%",

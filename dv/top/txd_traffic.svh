@@ -24,8 +24,10 @@ class txd_traffic_cfg;
   int unsigned len_max = 1500;
   bit fixed_range = 1'b0;
 
-  // Per mille of payload bytes inside planted matches
+  // Per mille of payload bytes inside planted matches, reached in every segment or, with
+  // spread_plants set, over the whole traffic by whole strings in a random share of the segments
   int unsigned plant_per_mille = 10;
+  bit spread_plants = 1'b0;
   int unsigned straddle_pct = 5;
   int unsigned end_pct = 10;
   int unsigned no_start_pct = 2;
@@ -323,12 +325,25 @@ class txd_traffic_gen;
   longint unsigned maximum_lengths;
   int unsigned randomize_fails;
 
+  // Planted bytes still owed to the rate when plants are spread
+  real plant_credit;
+  int unsigned seg_planted;
+
+  // Flows and lengths of the segments made since the last clear_window()
+  longint unsigned window_made;
+  longint unsigned window_bytes;
+  longint unsigned window_planted;
+  int unsigned window_min_len;
+  int unsigned window_max_len;
+  bit window_flows[int unsigned];
+
   function new(txd_env env, txd_traffic_cfg cfg);
     this.env = env;
     this.cfg = cfg;
     item = new(cfg, this);
     flows = new[cfg.num_flows];
     next_error_flow = (cfg.first_flow + cfg.num_flows * cfg.flow_stride + 1) & ~1;
+    clear_window();
   endfunction
 
   function int unsigned flow_id(int unsigned slot);
@@ -487,6 +502,10 @@ class txd_traffic_gen;
     int unsigned planted = 0;
     int unsigned tries = 0;
     seg.fill_random(length);
+    if (cfg.spread_plants) begin
+      spread_plant(seg, length);
+      return;
+    end
     if (!plants.exists(seg.svc) || length == 0) return;
     target = (length * cfg.plant_per_mille + $urandom_range(999)) / 1000;
     while (planted < target && tries++ < 20) begin
@@ -496,6 +515,24 @@ class txd_traffic_gen;
       planted += text.size();
     end
     planted_bytes += planted;
+    seg_planted += planted;
+  endfunction
+
+  // Plant one whole string with a chance of the bytes owed over its length, so that
+  // the planted share of the traffic stays at the rate
+  function void spread_plant(txd_seg seg, int unsigned length);
+    byte text[$];
+    real chance;
+    plant_credit += real'(length) * real'(cfg.plant_per_mille) / 1000.0;
+    if (!plants.exists(seg.svc) || length == 0) return;
+    text = plants[seg.svc][$urandom_range(plants[seg.svc].size() - 1)];
+    if (text.size() == 0 || text.size() > length) return;
+    chance = plant_credit / real'(text.size());
+    if (real'($urandom_range(999_999)) >= chance * 1_000_000.0) return;
+    place(seg, $urandom_range(length - text.size()), text);
+    plant_credit -= real'(text.size());
+    planted_bytes += text.size();
+    seg_planted += text.size();
   endfunction
 
   function void place(txd_seg seg, int unsigned offset, byte text[$]);
@@ -505,11 +542,35 @@ class txd_traffic_gen;
   function void count(txd_seg seg);
     made++;
     bytes_made += seg.length();
+    window_made++;
+    window_bytes += seg.length();
+    window_planted += seg_planted;
+    seg_planted = 0;
+    window_flows[seg.flow_id] = 1'b1;
+    if (seg.length() < window_min_len) window_min_len = seg.length();
+    if (seg.length() > window_max_len) window_max_len = seg.length();
     len_kinds[item.len_kind]++;
     if (seg.flow_start) starts++;
     if (seg.flow_end) ends++;
     if (seg.malformed) malformed++;
     if (item.reg_err) reg_errors++;
+  endfunction
+
+  // Start the counts of one measuring window
+  function void clear_window();
+    window_made = 0;
+    window_bytes = 0;
+    window_planted = 0;
+    window_min_len = '1;
+    window_max_len = 0;
+    window_flows.delete();
+  endfunction
+
+  // Flows opened and not ended
+  function int unsigned open_flows();
+    int unsigned count = 0;
+    foreach (flows[slot]) if (flows[slot].is_open) count++;
+    return count;
   endfunction
 
   function string summary();

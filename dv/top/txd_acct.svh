@@ -1,0 +1,321 @@
+// Issue-slot, thread, miss and page accounting of a measuring window
+
+// Why a lane of an issued warp went without a step, by the best state among its entries
+typedef enum int {
+  EMPTY_READY,
+  EMPTY_ACTIVE,
+  EMPTY_PARKED,
+  EMPTY_WINDOW,
+  EMPTY_ENDING,
+  EMPTY_NONE
+} txd_empty_e;
+
+// States of the payload buffer pages
+typedef enum int {
+  PAGE_ARRIVING,
+  PAGE_BEHIND_FLOW,
+  PAGE_WAIT_THREAD,
+  PAGE_SCANNING,
+  PAGE_SCANNED,
+  PAGE_STATES
+} txd_page_e;
+
+class txd_acct;
+  static bit open;
+  static longint unsigned cycles;
+
+  // Issue slots
+  static txd_empty_e lane_cause[NUM_CLUSTERS][NUM_LANES];
+  static logic [NUM_LANES-1:0] issue_mask[NUM_CLUSTERS];
+  static longint unsigned lanes_hit;
+  static longint unsigned lanes_parked;
+  static longint unsigned lanes_lost;
+  static longint unsigned lanes_empty[6];
+  static longint unsigned slots_no_warp;
+
+  // Steps and their spacing per thread
+  static longint unsigned hit_steps;
+  static longint unsigned wake_steps;
+  static longint unsigned hot_hits;
+  static longint unsigned last_step[NUM_CLUSTERS][NUM_LANES][LANE_THREADS];
+  static longint unsigned gap_sum;
+  static longint unsigned gap_count;
+
+  // Threads held and ready per lane
+  static longint unsigned resident_sum[NUM_CLUSTERS][NUM_LANES];
+  static longint unsigned ready_sum[NUM_CLUSTERS][NUM_LANES];
+  static longint unsigned lane_samples;
+
+  // L1 misses, the lines they asked the L2 for, and the time to wake
+  static longint unsigned line_filled[longint unsigned];
+  static longint unsigned mshr_sum;
+  static longint unsigned l2_lines_hit;
+  static longint unsigned l2_lines_dram;
+  static longint unsigned wake_count[2];
+  static longint unsigned wake_total[2];
+  static longint unsigned wake_to_request[2];
+  static longint unsigned wake_in_l2[2];
+  static longint unsigned wake_after_fill[2];
+  static longint unsigned dram_lines;
+
+  // Payload pages by state
+  static longint unsigned pages[PAGE_STATES];
+  static longint unsigned pages_held;
+  static longint unsigned page_sum[PAGE_STATES + 1];
+  static longint unsigned page_samples;
+  static longint unsigned segments_done;
+  static longint unsigned segments_started;
+
+  static function void clear();
+    lanes_hit = 0;
+    lanes_parked = 0;
+    lanes_lost = 0;
+    foreach (lanes_empty[i]) lanes_empty[i] = 0;
+    slots_no_warp = 0;
+    hit_steps = 0;
+    wake_steps = 0;
+    hot_hits = 0;
+    gap_sum = 0;
+    gap_count = 0;
+    foreach (resident_sum[c, l]) begin
+      resident_sum[c][l] = 0;
+      ready_sum[c][l] = 0;
+    end
+    lane_samples = 0;
+    mshr_sum = 0;
+    l2_lines_hit = 0;
+    l2_lines_dram = 0;
+    for (int k = 0; k < 2; k++) begin
+      wake_count[k] = 0;
+      wake_total[k] = 0;
+      wake_to_request[k] = 0;
+      wake_in_l2[k] = 0;
+      wake_after_fill[k] = 0;
+    end
+    dram_lines = 0;
+    foreach (page_sum[i]) page_sum[i] = 0;
+    page_samples = 0;
+    cycles = 0;
+  endfunction
+
+  // Drop the spacing of a thread entry that is created anew
+  static function void created(int cluster, int lane, int entry);
+    last_step[cluster][lane][entry] = 0;
+  endfunction
+
+  static function void step(int cluster, int lane, int entry);
+    if (open && last_step[cluster][lane][entry] != 0) begin
+      gap_sum += tb_cycle - last_step[cluster][lane][entry];
+      gap_count++;
+    end
+    last_step[cluster][lane][entry] = tb_cycle;
+  endfunction
+
+  // Charge the lanes of a cluster that its issued warp left empty
+  static function void settle(int cluster);
+    if (!open) return;
+    if (issue_mask[cluster] == '0) begin
+      slots_no_warp += NUM_LANES;
+      return;
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!issue_mask[cluster][lane]) lanes_empty[lane_cause[cluster][lane]]++;
+    end
+  endfunction
+
+  // Segments in the payload buffer, their pages, and the unfinished segments of each flow
+  static txd_page_e seg_state[int unsigned];
+  static int unsigned seg_pages[int unsigned];
+  static int unsigned page_owner[int unsigned];
+  static int unsigned arriving[$];
+  static int unsigned flow_segs[int unsigned][$];
+
+  static function void page_reset();
+    foreach (pages[i]) pages[i] = 0;
+    pages_held = 0;
+    seg_state.delete();
+    seg_pages.delete();
+    page_owner.delete();
+    arriving.delete();
+    flow_segs.delete();
+  endfunction
+
+  static function void page_move(txd_page_e from, txd_page_e to, int unsigned count);
+    pages[from] -= count;
+    pages[to] += count;
+  endfunction
+
+  static function void page_written(int unsigned page);
+    if (page_owner.exists(page)) return;
+    page_owner[page] = '1;
+    arriving.push_back(page);
+    pages[PAGE_ARRIVING]++;
+    pages_held++;
+  endfunction
+
+  // Give the pages written so far to the segment whose descriptor is written
+  static function void seg_arrived(int unsigned seg, int unsigned flow);
+    txd_page_e state = flow_segs.exists(flow) && flow_segs[flow].size() > 0 ? PAGE_BEHIND_FLOW : PAGE_WAIT_THREAD;
+    seg_state[seg] = state;
+    seg_pages[seg] = arriving.size();
+    foreach (arriving[i]) page_owner[arriving[i]] = seg;
+    page_move(PAGE_ARRIVING, state, arriving.size());
+    arriving.delete();
+    flow_segs[flow].push_back(seg);
+  endfunction
+
+  static function void thread_created(int unsigned flow);
+    int unsigned seg;
+    if (!flow_segs.exists(flow) || flow_segs[flow].size() == 0) return;
+    seg = flow_segs[flow][0];
+    if (seg_state[seg] != PAGE_WAIT_THREAD) return;
+    seg_state[seg] = PAGE_SCANNING;
+    page_move(PAGE_WAIT_THREAD, PAGE_SCANNING, seg_pages[seg]);
+    segments_started++;
+  endfunction
+
+  static function void seg_finished(int unsigned seg, int unsigned flow);
+    if (!seg_state.exists(seg)) return;
+    page_move(seg_state[seg], PAGE_SCANNED, seg_pages[seg]);
+    seg_state[seg] = PAGE_SCANNED;
+    segments_done++;
+    if (!flow_segs.exists(flow)) return;
+    for (int i = 0; i < flow_segs[flow].size(); i++) begin
+      if (flow_segs[flow][i] == seg) begin
+        flow_segs[flow].delete(i);
+        break;
+      end
+    end
+    if (flow_segs[flow].size() == 0) begin
+      flow_segs.delete(flow);
+    end else if (seg_state[flow_segs[flow][0]] == PAGE_BEHIND_FLOW) begin
+      seg = flow_segs[flow][0];
+      seg_state[seg] = PAGE_WAIT_THREAD;
+      page_move(PAGE_BEHIND_FLOW, PAGE_WAIT_THREAD, seg_pages[seg]);
+    end
+  endfunction
+
+  static function void page_freed(int unsigned page);
+    int unsigned seg;
+    if (!page_owner.exists(page)) return;
+    seg = page_owner[page];
+    page_owner.delete(page);
+    pages_held--;
+    if (seg_state.exists(seg)) begin
+      pages[seg_state[seg]]--;
+      if (--seg_pages[seg] == 0 && seg_state[seg] == PAGE_SCANNED) begin
+        seg_state.delete(seg);
+        seg_pages.delete(seg);
+      end
+    end else begin
+      foreach (arriving[i]) begin
+        if (arriving[i] == page) begin
+          arriving.delete(i);
+          break;
+        end
+      end
+      pages[PAGE_ARRIVING]--;
+    end
+  endfunction
+
+  static function void page_sample();
+    if (!open) return;
+    foreach (pages[i]) page_sum[i] += pages[i];
+    page_sum[PAGE_STATES] += NUM_PAGES - pages_held;
+    page_samples++;
+  endfunction
+
+  // Instance index that follows NAME[ in a hierarchical path
+  static function int path_index(string path, string name);
+    for (int i = 0; i + name.len() < path.len(); i++) begin
+      if (path.substr(i, i + name.len() - 1) == name && path[i+name.len()] == "[") begin
+        int value = 0;
+        for (int k = i + name.len() + 1; k < path.len() && path[k] != "]"; k++) begin
+          value = value * 10 + (path[k] - "0");
+        end
+        return value;
+      end
+    end
+    return 0;
+  endfunction
+
+  static function real per(longint unsigned count, longint unsigned base);
+    return base > 0 ? real'(count) / real'(base) : 0.0;
+  endfunction
+
+  // Print the window's accounting under a heading
+  static function void report(string what, longint unsigned counter_steps);
+    real slots = real'(cycles) * real'(NUM_CLUSTERS * NUM_LANES);
+    longint unsigned steps = hit_steps + wake_steps;
+    real resident_mean = 0.0;
+    real ready_mean = 0.0;
+    real resident_low = 1.0e9;
+    real resident_high = 0.0;
+    real ready_low = 1.0e9;
+    real ready_high = 0.0;
+    real page_total = 0.0;
+    string names[6] = '{"ready, not in the warp", "in another warp", "parked on a miss",
+                        "waiting for its window", "finished, not yet freed", "no thread"};
+    string page_names[PAGE_STATES + 1] = '{"being written", "pending behind the same flow",
+                                           "waiting for a thread", "scanning",
+                                           "scanned, waiting for release", "free"};
+    if (cycles == 0) begin
+      tb_error($sformatf("%s: the accounting monitors saw no cycle of the window; they are not bound", what));
+      return;
+    end
+    tb_note($sformatf("%s accounting over %0d cycles, %0d issue slots a cycle:", what, cycles,
+                      NUM_CLUSTERS * NUM_LANES));
+    tb_note($sformatf("  issued, stepped: %.2f per cycle (%.1f%%)", per(lanes_hit, cycles),
+                      100.0 * real'(lanes_hit) / slots));
+    tb_note($sformatf("  issued, missed in L1: %.2f per cycle (%.1f%%)", per(lanes_parked, cycles),
+                      100.0 * real'(lanes_parked) / slots));
+    tb_note($sformatf("  issued, lost a bank: %.2f per cycle (%.1f%%)", per(lanes_lost, cycles),
+                      100.0 * real'(lanes_lost) / slots));
+    foreach (names[i]) begin
+      tb_note($sformatf("  empty, %s: %.2f per cycle (%.1f%%)", names[i], per(lanes_empty[i], cycles),
+                        100.0 * real'(lanes_empty[i]) / slots));
+    end
+    tb_note($sformatf("  no warp issued: %.2f per cycle (%.1f%%)", per(slots_no_warp, cycles),
+                      100.0 * real'(slots_no_warp) / slots));
+    tb_note($sformatf("  useful steps %.2f per cycle: %.2f from issued lanes, %.2f at wakes (counter %.2f)",
+                      per(steps, cycles), per(hit_steps, cycles), per(wake_steps, cycles),
+                      per(counter_steps, cycles)));
+    tb_note($sformatf("  mean cycles between two steps of one thread %.1f (%0d gaps)", per(gap_sum, gap_count),
+                      gap_count));
+
+    // Spread of the lanes
+    foreach (resident_sum[c, l]) begin
+      real resident = per(resident_sum[c][l], lane_samples);
+      real ready = per(ready_sum[c][l], lane_samples);
+      resident_mean += resident / real'(NUM_CLUSTERS * NUM_LANES);
+      ready_mean += ready / real'(NUM_CLUSTERS * NUM_LANES);
+      if (resident < resident_low) resident_low = resident;
+      if (resident > resident_high) resident_high = resident;
+      if (ready < ready_low) ready_low = ready;
+      if (ready > ready_high) ready_high = ready;
+    end
+    tb_note($sformatf("  threads per lane of %0d entries: resident %.2f (lanes %.2f to %.2f), ready %.2f (lanes %.2f to %.2f)",
+                      LANE_THREADS, resident_mean, resident_low, resident_high, ready_mean, ready_low,
+                      ready_high));
+
+    // Misses and their wake times
+    tb_note($sformatf("  per step: L1 hits %.3f, hot-row hits %.3f, L1 misses %.3f, L2 hits %.3f, L2 misses %.3f, DRAM lines %.3f",
+                      per(hit_steps - hot_hits, steps), per(hot_hits, steps), per(lanes_parked, steps),
+                      per(l2_lines_hit, steps), per(l2_lines_dram, steps), per(dram_lines, steps)));
+    tb_note($sformatf("  L1 MSHRs waiting for their line %.2f of %0d per cluster on average",
+                      per(mshr_sum, cycles) / real'(NUM_CLUSTERS), L1_MSHRS));
+    for (int k = 0; k < 2; k++) begin
+      tb_note($sformatf("  L1 miss to wake, %s: %.1f cycles over %0d wakes (%.1f to the L2 request, %.1f in the L2 and DRAM, %.1f from the fill)",
+                        k == 0 ? "L2 hit" : "DRAM read", per(wake_total[k], wake_count[k]), wake_count[k],
+                        per(wake_to_request[k], wake_count[k]), per(wake_in_l2[k], wake_count[k]),
+                        per(wake_after_fill[k], wake_count[k])));
+    end
+
+    // Payload pages
+    foreach (page_sum[i]) page_total += real'(page_sum[i]);
+    foreach (page_names[i]) begin
+      tb_note($sformatf("  pages %s: %.1f (%.1f%%)", page_names[i], per(page_sum[i], page_samples),
+                        page_total > 0 ? 100.0 * real'(page_sum[i]) / page_total : 0.0));
+    end
+  endfunction
+endclass
