@@ -936,6 +936,27 @@ def selftest(count, seed):
                 failures += 1
                 log(f"MISMATCH split group {index} at {cut} data {data!r}")
 
+    # Check a small group of content rules on printable text with their strings planted
+    rules = content_rules({"count": 40, "seed": seed, "first_id": 100, "class_pct": 30, "gap_pct": 30})
+    dfa = Dfa(rules)
+    nodes = [parse_regex(text) for _, text in rules]
+    matchers = [(rule_id, RuleMatcher(text)) for rule_id, text in rules]
+    printable = bytes(range(0x20, 0x7F))
+    log(f"selftest content rules: {dfa.num_states} states, {dfa.num_classes} classes")
+    for trial in range(count):
+        parts = [bytes(rng.choice(printable) for _ in range(rng.randint(0, 40)))]
+        for _ in range(rng.randint(0, 2)):
+            parts.append(generate(rng.choice(nodes), rng))
+            parts.append(bytes(rng.choice(printable) for _ in range(rng.randint(0, 20))))
+        data = b"".join(parts)
+        events, _ = dfa.scan(data)
+        from_dfa = sorted((end, rule) for end, rules_hit in events for rule in rules_hit)
+        from_re = sorted((end, rule_id) for rule_id, matcher in matchers for end in matcher.ends(data))
+        if from_dfa != from_re:
+            failures += 1
+            if failures <= 5:
+                log(f"MISMATCH content rules data {data!r}: dfa {from_dfa} re {from_re}")
+
     # Walk the DRAM image as the block does and compare with the DFA
     image = Image()
     for index, rules in enumerate(SELFTEST_GROUPS):
@@ -960,7 +981,7 @@ def selftest(count, seed):
     if failures:
         log(f"selftest FAILED: {failures} mismatches")
         return 1
-    log(f"selftest passed: {len(SELFTEST_GROUPS)} groups, {count} strings each")
+    log(f"selftest passed: {len(SELFTEST_GROUPS)} groups and one of content rules, {count} strings each")
     return 0
 
 
