@@ -311,3 +311,29 @@ Budgets
      - 2 per group and slot, 16 KiB per cluster. With L1-resident tables, useful steps fill at least 70% of the issue slots
    * - Timing
      - 2.5 ns per stage at the slow corner, where a 32-bit add takes 1.1 ns
+
+Performance conditions
+----------------------
+
+The throughput and utilization budgets hold for the traffic and memory below. They are measured over a window of 100,000 cycles that opens after 20,000 cycles of traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition
+     - Value
+   * - Flows
+     - 2,048 active flows. Each segment belongs to a flow drawn at random from them
+   * - Groups
+     - Two groups per flow
+   * - Segments
+     - 64 to 1,500 bytes of random payload, lengths drawn evenly
+   * - Matches
+     - 1% of the payload bytes lie inside planted matches. Whole rule strings are planted in a random share of the segments
+   * - Rule groups for throughput
+     - 31,000 to 34,000 states per group, built from content rules of 8 to 64 bytes. Most rules are literals over printable text with letters in either case, and some carry a digit class or a wildcard of one or two bytes
+   * - Rule groups for utilization
+     - Tables that fit in L1
+   * - DRAM
+     - 200 cycles of read latency and 64 bytes per cycle (25.6 GB/s at 400 MHz)
