@@ -82,7 +82,7 @@ class txd_test;
       "commit_err": txd_test_review::run_test(env, name);
       "pinned_set": txd_test_review::run_test(env, name);
       "hot_load_err", "hot_load_rewrite", "offset_wrap", "zero_len_commit": txd_test_plan::run_plan(env, name);
-      "throughput", "utilization", "utilization_mix", "progress", "random", "counters_all":
+      "throughput", "utilization", "utilization_mix", "progress", "random", "counters_all", "record_gap":
       txd_test_perf::run_test(env, name);
       "counters_hot", "counters_stall": txd_test_counters::run_test(env, name);
       "ring_regs", "ring_wrap", "sq_full", "cq_full", "doorbell_race", "slow_host", "unaligned",
