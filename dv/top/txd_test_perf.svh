@@ -95,6 +95,7 @@ class txd_test_perf;
       "progress": test.run_progress();
       "random": test.run_random();
       "counters_all": test.run_counters_all();
+      "record_gap": test.run_record_gap();
       default: tb_error({"unknown test ", name});
     endcase
   endtask
@@ -462,6 +463,31 @@ class txd_test_perf;
     if (steps < 62.5) begin
       tb_error($sformatf("throughput target missed: %.2f useful steps per cycle (%.1f Gb/s), target 62.5 (100 Gb/s)",
                          steps, steps / 2.0 * 8.0 * 0.4));
+    end
+  endtask
+
+  // Send the case's traffic, whose first segment walks 328 table rows that no cache holds.
+  // That walk takes one DRAM read per byte, and the segments of the other flows must complete
+  // meanwhile, because records of different flows have no order between them.
+  task run_record_gap();
+    longint unsigned others_done = 0;
+    int unsigned total;
+    bring_up();
+    env.send_case();
+    total = env.cs.segments.size();
+    fork
+      begin
+        while (env.released() < total - 1) @(posedge env.sys.clk);
+        others_done = tb_cycle;
+      end
+    join_none
+    env.watchdog_cycles = 200000;
+    env.wait_idle();
+    tb_note($sformatf("record gap: %0d segments, all but the first completed by cycle %0d, the first by cycle %0d",
+                      total, others_done, tb_cycle));
+    if (others_done == 0 || tb_cycle < others_done + completion_bound) begin
+      tb_error($sformatf("the other flows completed %0d cycles before the segment that walks uncached rows, expected at least %0d",
+                         others_done == 0 ? 0 : tb_cycle - others_done, completion_bound));
     end
   endtask
 

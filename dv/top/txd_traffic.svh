@@ -518,21 +518,36 @@ class txd_traffic_gen;
     seg_planted += planted;
   endfunction
 
-  // Plant one whole string with a chance of the bytes owed over its length, so that
-  // the planted share of the traffic stays at the rate
+  // Plant whole strings while the bytes owed cover them, and one more with a chance of the
+  // bytes owed over its length, so that the planted share of the traffic stays at the rate.
+  // The strings go in random order at random gaps and never overlap.
   function void spread_plant(txd_seg seg, int unsigned length);
-    byte text[$];
-    real chance;
+    byte picked[$][$];
+    int unsigned total = 0;
+    int unsigned offset = 0;
+    int unsigned spare;
     plant_credit += real'(length) * real'(cfg.plant_per_mille) / 1000.0;
     if (!plants.exists(seg.svc) || length == 0) return;
-    text = plants[seg.svc][$urandom_range(plants[seg.svc].size() - 1)];
-    if (text.size() == 0 || text.size() > length) return;
-    chance = plant_credit / real'(text.size());
-    if (real'($urandom_range(999_999)) >= chance * 1_000_000.0) return;
-    place(seg, $urandom_range(length - text.size()), text);
-    plant_credit -= real'(text.size());
-    planted_bytes += text.size();
-    seg_planted += text.size();
+    forever begin
+      byte text[$] = plants[seg.svc][$urandom_range(plants[seg.svc].size() - 1)];
+      real chance = plant_credit / real'(text.size());
+      if (text.size() == 0 || total + text.size() > length) break;
+      if (chance < 1.0 && real'($urandom_range(999_999)) >= chance * 1_000_000.0) break;
+      picked.push_back(text);
+      total += text.size();
+      plant_credit -= real'(text.size());
+      if (chance < 1.0) break;
+    end
+    spare = length - total;
+    foreach (picked[i]) begin
+      int unsigned gap = $urandom_range(spare / (picked.size() - i));
+      offset += gap;
+      spare -= gap;
+      place(seg, offset, picked[i]);
+      offset += picked[i].size();
+    end
+    planted_bytes += total;
+    seg_planted += total;
   endfunction
 
   function void place(txd_seg seg, int unsigned offset, byte text[$]);
