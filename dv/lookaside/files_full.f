@@ -5,3 +5,4 @@ dv/top/txd_tb_if.sv
 dv/top/txd_tb_pkg.sv
 dv/lookaside/tb_lookaside.sv
 dv/top/txd_ready_wait_mon.sv
+dv/top/txd_issue_mon.sv

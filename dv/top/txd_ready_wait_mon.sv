@@ -1,16 +1,22 @@
-// Ready-to-formation wait of every lane thread
+// Ready waits and resident threads of one lane
 
 module txd_ready_wait_mon
   import txd_pkg::*;
 (
     input logic   i_clk,
     input logic   i_rst_n,
+    input logic   i_create_valid,
+    input logic   o_credit_return,
+    input logic   o_holds_thread,
     input logic   i_pop,
     input logic   o_ready_valid,
     input entry_t o_ready_entry,
     input logic   i_s5_valid,
     input entry_t i_s5_entry,
     input logic   i_s5_to_ready,
+    input logic   i_s5_to_parked,
+    input logic   i_s5_to_fetch,
+    input logic   i_s5_to_ending,
     input logic   i_s6_valid,
     input entry_t i_s6_entry,
     input logic   i_wake_fire,
@@ -21,44 +27,58 @@ module txd_ready_wait_mon
     input entry_t i_win_entry
 );
 
+  int key = -1;
   longint unsigned now;
-  longint unsigned since[LANE_THREADS];
-  bit is_ready[LANE_THREADS];
+  int resident;
+  int holds_mismatch;
   bit reported;
-
-  // Mark an entry ready unless it already is
-  function automatic void enter(entry_t entry);
-    if (!is_ready[entry]) begin
-      is_ready[entry] = 1'b1;
-      since[entry] = now;
-    end
-  endfunction
 
   always @(posedge i_clk) begin
     now++;
-    if (!i_rst_n) begin
-      foreach (is_ready[e]) is_ready[e] = 1'b0;
-      reported = 1'b0;
+    if (key < 0) key = txd_tb_pkg::txd_ready_wait::lane_of($sformatf("%m"));
+    if (key < 0) begin
+      // Not matched to a scheduler; lane_of() has reported it
+    end else if (!i_rst_n) begin
+      txd_tb_pkg::txd_ready_wait::lane_reset(key);
+      resident = 0;
+      holds_mismatch = 0;
     end else begin
-      // Close the wait of the head taken into a warp slot
-      if (i_pop && o_ready_valid && is_ready[o_ready_entry]) begin
-        txd_tb_pkg::txd_ready_wait::taken(now - since[o_ready_entry]);
-        is_ready[o_ready_entry] = 1'b0;
-      end
+      // Close the waits of the previous cycle's issues first
+      txd_tb_pkg::txd_ready_wait::take_issue(key, now - 1);
 
-      // Check the head, which is the oldest ready entry of the lane
-      if (o_ready_valid && is_ready[o_ready_entry] && !reported
-          && now - since[o_ready_entry] > txd_tb_pkg::txd_ready_wait::bound) begin
-        reported = 1'b1;
-        txd_tb_pkg::tb_error($sformatf("%m: thread entry %0d ready for %0d cycles without issue",
-                                       o_ready_entry, now - since[o_ready_entry]));
+      // Follow the entries into and out of the warp slot
+      if (i_pop && o_ready_valid) txd_tb_pkg::txd_ready_wait::taken(key, o_ready_entry);
+      if (i_s5_valid && (i_s5_to_parked || i_s5_to_fetch || i_s5_to_ending)) begin
+        txd_tb_pkg::txd_ready_wait::left(key, i_s5_entry);
       end
 
       // Open the waits of entries that became ready
-      if (i_s5_valid && i_s5_to_ready) enter(i_s5_entry);
-      if (i_s6_valid) enter(i_s6_entry);
-      if (i_wake_fire && !i_wake_to_fetch && !i_wake_to_ending) enter(i_wake_entry);
-      if (i_win_valid) enter(i_win_entry);
+      if (i_s5_valid && i_s5_to_ready) txd_tb_pkg::txd_ready_wait::ready(key, i_s5_entry, now);
+      if (i_s6_valid) txd_tb_pkg::txd_ready_wait::ready(key, i_s6_entry, now);
+      if (i_wake_fire && !i_wake_to_fetch && !i_wake_to_ending) begin
+        txd_tb_pkg::txd_ready_wait::ready(key, i_wake_entry, now);
+      end
+      if (i_win_valid) txd_tb_pkg::txd_ready_wait::ready(key, i_win_entry, now);
+
+      // Count the resident threads, and check the count against the lane's own flag
+      resident += int'(i_create_valid) - int'(o_credit_return);
+      if ((resident < 0 || resident > LANE_THREADS) && !reported) begin
+        reported = 1'b1;
+        txd_tb_pkg::tb_error(
+            $sformatf("%m: %0d resident threads counted from creations and credits", resident));
+      end
+      holds_mismatch = (o_holds_thread != (resident > 0)) ? holds_mismatch + 1 : 0;
+      if (holds_mismatch > 8 && !reported) begin
+        reported = 1'b1;
+        txd_tb_pkg::tb_error(
+            $sformatf(
+            "%m: %0d resident threads counted, but the lane reports %0b", resident, o_holds_thread
+            ));
+      end
+      txd_tb_pkg::txd_ready_wait::sample (key, resident);
+
+      // Look for waits still open past the bound
+      if (now % 256 == 0) txd_tb_pkg::txd_ready_wait::check_open(key, now);
     end
   end
 
@@ -67,12 +87,18 @@ endmodule
 bind txd_lane_queue txd_ready_wait_mon u_ready_wait_mon (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
+    .i_create_valid  (i_create_valid),
+    .o_credit_return (o_credit_return),
+    .o_holds_thread  (o_holds_thread),
     .i_pop           (i_pop),
     .o_ready_valid   (o_ready_valid),
     .o_ready_entry   (o_ready_entry),
     .i_s5_valid      (i_s5_valid),
     .i_s5_entry      (i_s5_entry),
     .i_s5_to_ready   (i_s5_to_ready),
+    .i_s5_to_parked  (i_s5_to_parked),
+    .i_s5_to_fetch   (i_s5_to_fetch),
+    .i_s5_to_ending  (i_s5_to_ending),
     .i_s6_valid      (i_s6_valid),
     .i_s6_entry      (i_s6_entry),
     .i_wake_fire     (i_wake_fire),

@@ -1,24 +1,6 @@
 // Target, random-traffic and counter tests
 
-// Longest wait of a ready thread, filled in by the monitors bound to the lane queues
-class txd_ready_wait;
-  static longint unsigned bound = 4096;
-  static longint unsigned longest;
-  static longint unsigned count;
-  static longint unsigned total;
-
-  static function void taken(longint unsigned cycles);
-    count++;
-    total += cycles;
-    if (cycles > longest) longest = cycles;
-  endfunction
-
-  static function void clear();
-    longest = 0;
-    count = 0;
-    total = 0;
-  endfunction
-endclass
+`include "txd_ready_wait.svh"
 
 class txd_test_perf;
 
@@ -374,41 +356,11 @@ class txd_test_perf;
     end
   endtask
 
-  // Random backpressure on both outputs with the issue-wait monitor bound to every lane queue
+  // Full-load progress run, in txd_test_progress.svh
   task run_progress();
-    cfg.num_flows = 512;
-    cfg.svc_list = '{0, 1};
-    cfg.len_weight = '{1, 1, 4, 4, 80, 8, 2, 0};
-    cfg.end_pct = 10;
-    cfg.malformed_pct = 0;
-    if (env.lookaside) slow_host();
-    bring_up();
-    txd_ready_wait::clear();
-    for (int i = 0; i < segments; i++) begin
-      txd_seg seg;
-      if (i % bp_period == 0) new_backpressure(1'b1);
-      while (env.queued() >= 64) env.clocks(8);
-      seg = gen.next();
-      if (seg == null) break;
-      env.send(seg);
-    end
-    env.watchdog_cycles = 100000;
-    env.wait_idle();
-    check_all_counters(1'b0);
-    tb_note(gen.summary());
-    tb_note($sformatf("ready threads: %0d taken into warp slots, longest wait %0d cycles, mean %.1f, bound %0d",
-                      txd_ready_wait::count, txd_ready_wait::longest,
-                      txd_ready_wait::count > 0 ? real'(txd_ready_wait::total) / real'(txd_ready_wait::count) : 0.0,
-                      txd_ready_wait::bound));
-    if (txd_ready_wait::count == 0) tb_error("the issue-wait monitor saw no thread; it is not bound");
-    if (txd_ready_wait::longest > txd_ready_wait::bound) begin
-      tb_error($sformatf("a ready thread waited %0d cycles for issue", txd_ready_wait::longest));
-    end
-    if (env.lookaside) begin
-      tb_note($sformatf("completion ring: %0d records, %0d of them filled the ring", env.agent.records_seen,
-                        env.agent.cq_full_seen));
-      if (env.agent.cq_full_seen == 0) tb_error("the slow host never let the completion ring fill");
-    end
+    txd_test_progress test = new(env, name);
+    test.read_knobs();
+    test.run_load();
   endtask
 
   // Slow reads and a completion ring of 16 entries that the host returns late
@@ -694,3 +646,5 @@ class txd_test_perf;
   endtask
 
 endclass
+
+`include "txd_test_progress.svh"
