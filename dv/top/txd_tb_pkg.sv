@@ -35,6 +35,8 @@ package txd_tb_pkg;
   `include "txd_test_plan.svh"
   `include "txd_traffic.svh"
   `include "txd_test_perf.svh"
+  `include "txd_page_count.svh"
+  `include "txd_test_pages.svh"
   `include "txd_test_ring.svh"
   `include "txd_test_counters.svh"
   `include "txd_test.svh"

@@ -86,6 +86,7 @@ class txd_test;
       txd_test_perf::run_test(env, name);
       "counters_hot", "counters_stall": txd_test_counters::run_test(env, name);
       "starve", "starve_reset": txd_test_progress::run_test(env, name);
+      "pages_unscanned", "pages_thread_err": txd_test_pages::run_test(env, name);
       "ring_regs", "ring_wrap", "sq_full", "cq_full", "doorbell_race", "slow_host", "unaligned",
           "zero_len_desc", "oversize_desc", "desc_err", "payload_err", "record_err", "ring_irq":
       txd_test_ring::run_test(env, name);
@@ -133,7 +134,7 @@ class txd_test;
       end
       // Whether an accept whose match record fails still counts as a useful step is open
       "match_err": steps_exact = 1'b0;
-      "table_error": re_check = 1'b0;
+      "table_error", "pages_thread_err": re_check = 1'b0;
       "dr2": env.dram.read_latency = 600;
       "dr4", "dr5": env.driver.gap_pct = 0;
       default: ;
