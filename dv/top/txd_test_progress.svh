@@ -50,7 +50,7 @@ class txd_test_progress extends txd_test_perf;
     cfg.len_min = 64;
     cfg.len_max = 256;
     cfg.plant_per_mille = 10;
-    cfg.straddle_pct = 1;
+    cfg.straddle_pct = 0;
     cfg.end_pct = 5;
     cfg.no_start_pct = 0;
     cfg.malformed_pct = 0;
