@@ -138,3 +138,33 @@ The start-row table was reviewed again against a mostly non-matching workload be
      - medium
      - A class at or above 2^row_shift is a table error on both paths, and the step reads neither.
      - ``cluster_class_err``, with classes beyond the row on hot and on cold states, against the testbench's table model
+
+Review of the packing and early-free amendments
+-----------------------------------------------
+
+Warp packing in the scheduler and early page freeing in the lookaside variant were reviewed before they were built. The review numbered its findings DR-17 to DR-19, which this document already uses for the hot-row review, so they are listed here as DR-20 to DR-22.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - Lookaside pages that no thread walks are never freed. A segment whose profile has no groups, or whose payload read fails after its pages were taken, finishes without a thread, so nothing moves past its pages. A few hundred such segments hold all 2,048 pages and the lookaside path hangs.
+     - high
+     - Each segment keeps a free cursor, and a segment that finishes without threads frees its pages to its tail.
+     - ``la_pages_unscanned``: segments with no groups, payload read errors and zero length among normal ones, traffic checked to keep flowing, and every page free after a batch has scanned while the completion ring holds its records, and again at the end
+   * - DR-21
+     - Threads that end early strand pages. Group 1 ends at offset 100 on a table read error while group 0 is at 600, so pages 0 to 3 are never freed. Freeing the chain again from the descriptor at the record would free pages twice.
+     - high
+     - A thread that ends for any reason moves its group's position to the segment end, and the chain is never walked twice.
+     - ``la_pages_thread_err``: two-group segments whose second group ends on table read errors and table errors, with the page count checked as in ``la_pages_unscanned`` and the scoreboard and counters against the reference model. Its free-list monitors also fail a page returned while free or taken while in use
+   * - DR-22
+     - Folding breaks the progress argument. Threads folded into a slot that has issued 10 times keep it above the threshold for 16 more issues, and preferring the fullest slot can make a thin ready slot lose to fuller ones on every cycle until the bound expires, after each of its issues.
+     - high
+     - A slot switches out at most 16 issues after it was formed, folds included. Preferring fuller slots never delays a slot past the oldest-first bound, and the fallback takes the slot of the longest-waiting thread. The scheduler proof is run again.
+     - ``top_progress_full`` and ``la_progress_full`` at full load on both tops, with ``top_progress`` and ``la_progress`` as their CI forms; ``top_starve`` (a starved thread is flagged with the bound at 65,535) and ``top_starve_reset`` (no wait over 4,096 cycles at the reset bound); the scheduler proof ``formal/txd_warp_sched.sby``
