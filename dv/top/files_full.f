@@ -11,3 +11,4 @@ dv/top/txd_acct_mshr_mon.sv
 dv/top/txd_acct_l2_mon.sv
 dv/top/txd_acct_page_mon.sv
 dv/top/txd_acct_create_mon.sv
+dv/top/txd_issue_mon.sv
