@@ -31,6 +31,7 @@ rtl/cluster/txd_lane_queue.sv
 rtl/cluster/txd_mshr.sv
 rtl/cluster/txd_mshr_lane.sv
 rtl/cluster/txd_opcoll.sv
+rtl/cluster/txd_page_report.sv
 rtl/cluster/txd_warp_sched.sv
 rtl/cluster/txd_win_fetch.sv
 rtl/cluster/txd_writeback.sv

@@ -35,6 +35,8 @@ module txd_accept_out
 
     output logic   [NUM_LANES-1:0] o_marker_sent,
     output entry_t                 o_marker_entry,
+    input  logic                   i_marker_ok,
+    output logic                   o_marker_load,
 
     output logic    o_accept_valid,
     input  logic    i_accept_ready,
@@ -102,6 +104,8 @@ module txd_accept_out
   logic         [NUM_LANES-1:0] arb_grant;
   lane_t                        arb_lane;
   logic                         arb_valid;
+  logic         [NUM_LANES-1:0] head_last;
+  logic                         grant_last;
   logic                         out_advance;
   logic                         out_load;
   logic                         out_valid_r;
@@ -182,14 +186,23 @@ module txd_accept_out
       .o_valid    (arb_valid)
   );
 
+  // A marker waits for room for its thread end report
   assign out_advance = !out_valid_r || i_accept_ready;
-  assign out_load    = out_advance && arb_valid;
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      head_last[l] = queue_head[l].last;
+    end
+  end
+
+  assign grant_last = (arb_grant & head_last) != '0;
+  assign out_load = out_advance && arb_valid && (!grant_last || i_marker_ok);
+  assign o_marker_load = out_load && grant_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else if (out_advance) begin
-      out_valid_r <= arb_valid;
+      out_valid_r <= out_load;
     end
   end
 

@@ -4,7 +4,8 @@ module txd_cluster
   import txd_pkg::*;
   import txd_cluster_pkg::*;
 #(
-    parameter int CLUSTER_ID = 0
+    parameter int CLUSTER_ID   = 0,
+    parameter bit PAGE_REPORTS = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -52,7 +53,16 @@ module txd_cluster
 
     output cluster_stats_t       o_stats,
     output logic           [7:0] o_stat_hot_hits,
-    output logic                 o_stat_no_warp
+    output logic                 o_stat_no_warp,
+
+    // Page position reports
+    output logic    o_report_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    i_report_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    o_report_end,
+    output seg_id_t o_report_seg,
+    output gidx_t   o_report_gidx
 );
 
   // Open the inputs one cycle after reset
@@ -138,6 +148,15 @@ module txd_cluster
   entry_t                     release_entry;
   logic    [   NUM_LANES-1:0] marker_sent;
   entry_t                     marker_entry;
+  logic                       marker_ok;
+  logic    [   WIN_PORTS-1:0] cross_credit;
+  // Read only when the cluster reports page positions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       marker_load;
+  logic    [   WIN_PORTS-1:0] cross_sent;
+  logic    [   WIN_PORTS-1:0] cross_valid;
+  logic    [   WIN_TAG_W-1:0] cross_tag         [WIN_PORTS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic    [   NUM_LANES-1:0] fetch_valid;
   entry_t                     fetch_entry       [NUM_LANES];
@@ -416,7 +435,9 @@ module txd_cluster
     assign win_resp_valid[p]  = i_win_resp_valid[p];
   end
 
-  txd_win_fetch u_win_fetch (
+  txd_win_fetch #(
+      .PAGE_REPORTS(PAGE_REPORTS)
+  ) u_win_fetch (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_fetch_valid    (fetch_valid),
@@ -434,6 +455,10 @@ module txd_cluster
       .o_win_entry      (win_entry),
       .o_win_data       (win_data),
       .o_win_next_link  (win_next_link),
+      .i_cross_credit   (cross_credit),
+      .o_cross_sent     (cross_sent),
+      .o_cross_valid    (cross_valid),
+      .o_cross_tag      (cross_tag),
       .o_fetch_stat     (fetch_stat)
   );
 
@@ -461,10 +486,46 @@ module txd_cluster
       .o_release_entry  (release_entry),
       .o_marker_sent    (marker_sent),
       .o_marker_entry   (marker_entry),
+      .i_marker_ok      (marker_ok),
+      .o_marker_load    (marker_load),
       .o_accept_valid   (o_accept_valid),
       .i_accept_ready   (i_accept_ready),
       .o_accept         (o_accept)
   );
+
+  // Page position reports
+  if (PAGE_REPORTS) begin : g_report
+    txd_page_report u_page_report (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_create_valid(i_create_valid && o_create_ready),
+        .i_create_lane (i_create.lane),
+        .i_create_entry(free_entry[i_create.lane]),
+        .i_create_seg  (i_create.seg_id),
+        .i_create_gidx (i_create.svec.gidx),
+        .o_cross_credit(cross_credit),
+        .i_cross_sent  (cross_sent),
+        .i_cross_valid (cross_valid),
+        .i_cross_tag   (cross_tag),
+        .o_marker_ok   (marker_ok),
+        .i_marker_load (marker_load),
+        .i_marker_sent (o_accept_valid && i_accept_ready && o_accept.last),
+        .i_marker_seg  (o_accept.seg_id),
+        .i_marker_gidx (o_accept.gidx),
+        .o_report_valid(o_report_valid),
+        .i_report_ready(i_report_ready),
+        .o_report_end  (o_report_end),
+        .o_report_seg  (o_report_seg),
+        .o_report_gidx (o_report_gidx)
+    );
+  end else begin : g_no_report
+    assign cross_credit   = '1;
+    assign marker_ok      = 1'b1;
+    assign o_report_valid = 1'b0;
+    assign o_report_end   = 1'b0;
+    assign o_report_seg   = '0;
+    assign o_report_gidx  = '0;
+  end
 
   // Statistics
   logic [7:0] losers_sum;

@@ -29,6 +29,7 @@ rtl/cluster/txd_hot_arb.sv
 rtl/cluster/txd_hot_table.sv
 rtl/cluster/txd_lane_queue.sv
 rtl/cluster/txd_opcoll.sv
+rtl/cluster/txd_page_report.sv
 rtl/cluster/txd_writeback.sv
 rtl/cluster/txd_warp_sched.sv
 rtl/cluster/txd_win_fetch.sv
