@@ -56,6 +56,8 @@ rtl/ingress/txd_ingress_pft.sv
 rtl/ingress/txd_ingress_queue.sv
 rtl/ingress/txd_ingress_seg.sv
 rtl/ingress/txd_payload_buf.sv
+rtl/ingress/txd_page_walk.sv
+rtl/ingress/txd_page_free.sv
 rtl/l2/txd_axi_master.sv
 rtl/l2/txd_l2.sv
 rtl/l2/txd_l2_bank.sv

@@ -247,6 +247,7 @@
 #define TXD_REG_CQ_HEAD         0x022Cu
 #define TXD_REG_CQ_TAIL         0x0230u
 #define TXD_REG_CQ_IRQ          0x0234u
+#define TXD_REG_PAGES_FREE      0x0238u
 #define TXD_REG_RING_CNT_BASE   0x0240u
 #define TXD_REG_RING_CNT(index) (TXD_REG_RING_CNT_BASE + 4u * (unsigned)(index))
 #define TXD_RING_CNT_DESC       0u

@@ -50,6 +50,7 @@ package txd_dma_pkg;
   localparam logic [15:0] REG_CQ_HEAD = 16'h022C;
   localparam logic [15:0] REG_CQ_TAIL = 16'h0230;
   localparam logic [15:0] REG_CQ_IRQ = 16'h0234;
+  localparam logic [15:0] REG_PAGES_FREE = 16'h0238;
   localparam logic [15:0] REG_RING_CNT_BASE = 16'h0240;
   localparam logic [31:0] CQ_IRQ_RESET = 32'h0000_0001;
   localparam int IRQ_TICK_W = 6;

@@ -37,6 +37,9 @@ module txd_dma_regs
     input logic      i_cq_phase,
     input logic      i_cq_full,
 
+    // Payload buffer pages on the free list
+    input logic [PAGE_W:0] i_pages_free,
+
     // Events
     input logic [1:0] i_desc_taken,
     input logic       i_desc_err,
@@ -66,6 +69,7 @@ module txd_dma_regs
     R_CQ_HEAD,
     R_CQ_TAIL,
     R_CQ_IRQ,
+    R_PAGES_FREE,
     R_COUNTER
   } reg_e;
 
@@ -118,6 +122,7 @@ module txd_dma_regs
       REG_CQ_HEAD: return R_CQ_HEAD;
       REG_CQ_TAIL: return R_CQ_TAIL;
       REG_CQ_IRQ: return R_CQ_IRQ;
+      REG_PAGES_FREE: return R_PAGES_FREE;
       default: begin
         if ((word >= REG_RING_CNT_BASE) &&
             (word < REG_RING_CNT_BASE + AXIL_ADDR_W'(4 * NUM_RING_COUNTERS))) begin
@@ -159,6 +164,7 @@ module txd_dma_regs
       R_CQ_HEAD: o_rd_data = REG_W'(cq_head_r);
       R_CQ_TAIL: o_rd_data = {15'd0, i_cq_phase, i_cq_tail};
       R_CQ_IRQ: o_rd_data = cq_irq_r;
+      R_PAGES_FREE: o_rd_data = REG_W'(i_pages_free);
       R_COUNTER: begin
         for (int i = 0; i < NUM_RING_COUNTERS; i++) begin
           if (cnt_sel_rd[i]) o_rd_data = count_r[i];

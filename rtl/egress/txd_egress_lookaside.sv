@@ -52,29 +52,7 @@ module txd_egress_lookaside
     output logic o_seg_done,
     output logic o_stat_out_held,
 
-    // Descriptor read from the ingress
-    output logic      o_desc_rd_valid,
-    input  logic      i_desc_rd_ready,
-    output seg_id_t   o_desc_rd,
-    input  logic      i_desc_rd_resp_valid,
-    output logic      o_desc_rd_resp_ready,
-    // verilator lint_off UNUSEDSIGNAL
-    input  seg_desc_t i_desc_rd_resp,
-    // verilator lint_on UNUSEDSIGNAL
-
-    // Page links from the payload buffer
-    output logic        o_rd_req_valid,
-    input  logic        i_rd_req_ready,
-    output pb_rd_req_t  o_rd_req,
-    input  logic        i_rd_resp_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    input  pb_rd_resp_t i_rd_resp,
-    // verilator lint_on UNUSEDSIGNAL
-
-    // Frees back to the ingress
-    output logic    o_page_free_valid,
-    input  logic    i_page_free_ready,
-    output page_t   o_page_free,
+    // Segment releases, once the segment record is written
     output logic    o_seg_free_valid,
     input  logic    i_seg_free_ready,
     output seg_id_t o_seg_free,
@@ -90,8 +68,6 @@ module txd_egress_lookaside
   localparam int FREE_DEPTH = 8;
   localparam int FREE_LEVEL_W = $clog2(FREE_DEPTH + 1);
   localparam int WRITES_W = $clog2(RECORD_WRITES + 1);
-  localparam int DESC_READS = 2;
-  localparam int PAGES_W = OFFSET_W - 8 + 1;
 
   typedef struct packed {
     record_t rec;
@@ -141,28 +117,9 @@ module txd_egress_lookaside
   logic                          b_segment;
   logic                          bready_r;
 
-  // Release and page walk
+  // Release
   logic                          free_in_ready;
-  logic                          free_valid;
-  seg_id_t                       free_head;
   logic       [FREE_LEVEL_W-1:0] free_level;
-  logic       [             1:0] desc_pending_r;
-  logic                          desc_take;
-  logic                          walk_r;
-  logic                          seg_phase_r;
-  seg_id_t                       walk_seg_r;
-  page_t                         cur_page_r;
-  page_t                         second_page_r;
-  page_t                         link_r;
-  logic                          have_link_r;
-  logic                          link_wait_r;
-  logic       [     PAGES_W-1:0] page_idx_r;
-  logic       [     PAGES_W-1:0] pages_r;
-  logic       [     PAGES_W-1:0] desc_pages;
-  logic                          need_link;
-  logic                          page_go;
-  logic                          page_fire;
-  logic                          last_page;
 
   // Take one item a cycle while the record FIFO has room for it
   always_ff @(posedge i_clk) begin
@@ -399,6 +356,8 @@ module txd_egress_lookaside
     end
   end
 
+  // Pages are freed as the threads pass them, so only the descriptor is
+  // released here
   txd_fifo #(
       .WIDTH(SEG_ID_W),
       .DEPTH(FREE_DEPTH)
@@ -408,92 +367,11 @@ module txd_egress_lookaside
       .i_in_valid (w_fire && w_segment_r),
       .o_in_ready (free_in_ready),
       .i_in_data  (w_seg_id_r),
-      .o_out_valid(free_valid),
-      .i_out_ready(o_desc_rd_valid && i_desc_rd_ready),
-      .o_out_data (free_head),
+      .o_out_valid(o_seg_free_valid),
+      .i_out_ready(i_seg_free_ready),
+      .o_out_data (o_seg_free),
       .o_level    (free_level)
   );
-
-  // Read the descriptor of each released segment for its pages
-  assign o_desc_rd_valid = free_valid && (32'(desc_pending_r) < DESC_READS);
-  assign o_desc_rd = free_head;
-  assign o_desc_rd_resp_ready = !walk_r;
-  assign desc_take = i_desc_rd_resp_valid && o_desc_rd_resp_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      desc_pending_r <= '0;
-    end else begin
-      desc_pending_r <= desc_pending_r + 2'(o_desc_rd_valid && i_desc_rd_ready) - 2'(desc_take);
-    end
-  end
-
-  assign desc_pages = PAGES_W'(i_desc_rd_resp.len[OFFSET_W-1:8]) +
-      PAGES_W'(i_desc_rd_resp.len[7:0] != '0);
-
-  // Walk the pages: the first two come from the descriptor, each later one
-  // from the link of the page before, which is read before that page is freed
-  assign need_link = (page_idx_r != '0) && (32'(page_idx_r) + 1 < 32'(pages_r));
-  assign last_page = (32'(page_idx_r) + 1 == 32'(pages_r));
-  assign page_go = walk_r && !seg_phase_r && (!need_link || have_link_r);
-  assign o_rd_req_valid = walk_r && !seg_phase_r && need_link && !have_link_r && !link_wait_r;
-  assign o_rd_req.page = cur_page_r;
-  assign o_rd_req.row = '0;
-  assign o_page_free_valid = page_go;
-  assign o_page_free = cur_page_r;
-  assign page_fire = page_go && i_page_free_ready;
-  assign o_seg_free_valid = walk_r && seg_phase_r;
-  assign o_seg_free = walk_seg_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_r <= 1'b0;
-      seg_phase_r <= 1'b0;
-      have_link_r <= 1'b0;
-      link_wait_r <= 1'b0;
-      page_idx_r <= '0;
-      pages_r <= '0;
-    end else if (desc_take) begin
-      walk_r <= 1'b1;
-      seg_phase_r <= (desc_pages == '0);
-      have_link_r <= 1'b0;
-      link_wait_r <= 1'b0;
-      page_idx_r <= '0;
-      pages_r <= desc_pages;
-    end else begin
-      if (o_rd_req_valid && i_rd_req_ready) begin
-        link_wait_r <= 1'b1;
-      end
-      if (i_rd_resp_valid) begin
-        link_wait_r <= 1'b0;
-        have_link_r <= 1'b1;
-      end
-      if (page_fire) begin
-        have_link_r <= 1'b0;
-        page_idx_r  <= page_idx_r + 1'b1;
-        if (last_page) seg_phase_r <= 1'b1;
-      end
-      if (o_seg_free_valid && i_seg_free_ready) begin
-        walk_r <= 1'b0;
-        seg_phase_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (desc_take) begin
-      walk_seg_r <= i_desc_rd_resp.seg_id;
-      cur_page_r <= i_desc_rd_resp.first_page;
-      second_page_r <= i_desc_rd_resp.second_page;
-    end else begin
-      if (i_rd_resp_valid) begin
-        link_r <= i_rd_resp.link;
-      end
-      if (page_fire) begin
-        cur_page_r <= (page_idx_r == '0) ? second_page_r : link_r;
-      end
-    end
-  end
 
 `ifndef SYNTHESIS
   logic [NUM_SEGS-1:0] tag_live_r;
@@ -523,9 +401,6 @@ module txd_egress_lookaside
   a_b_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> (i_m_dma_bid == DMA_ID_RECORD))
   else $error("txd_egress_lookaside: write response with a foreign ID");
-  a_link_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_resp_valid |-> link_wait_r)
-  else $error("txd_egress_lookaside: link read response without a request");
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_m_dma_awvalid && !i_m_dma_awready |=> o_m_dma_awvalid && $stable(
@@ -538,12 +413,12 @@ module txd_egress_lookaside
       {o_m_dma_wdata, o_m_dma_wstrb}
   ))
   else $error("txd_egress_lookaside: write data changed while stalled");
-  a_page_free_stable :
+  a_release_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_page_free_valid && !i_page_free_ready |=> o_page_free_valid && $stable(
-      o_page_free
+      o_seg_free_valid && !i_seg_free_ready |=> o_seg_free_valid && $stable(
+      o_seg_free
   ))
-  else $error("txd_egress_lookaside: page free changed while stalled");
+  else $error("txd_egress_lookaside: release changed while stalled");
   a_ring_not_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (tail_next != i_cfg.cq_head))
   else $error("txd_egress_lookaside: record written into a full ring");

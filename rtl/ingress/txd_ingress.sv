@@ -48,7 +48,11 @@ module txd_ingress
     output logic                         o_err_zero_len,
     // Descriptor of each new segment, in arrival order
     output logic                         o_seg_new_valid,
-    output seg_id_t                      o_seg_new_id
+    output seg_id_t                      o_seg_new_id,
+    output offset_t                      o_seg_new_len,
+    output page_t                        o_seg_new_first_page,
+    // Pages on the free list
+    output logic        [      PAGE_W:0] o_pages_free
 );
 
   localparam int BEAT_W = STREAM_W + KEEP_W + 2 + IN_TUSER_W;
@@ -103,6 +107,7 @@ module txd_ingress
   logic      [DESC_LEVEL_W-1:0] resp_level;
   logic                         start_credit;
   logic                         resp_credit;
+  logic      [        PAGE_W:0] pages_out_r;
 
   // Open the input after init and the first commit
   assign init_done = page_list_done && seg_list_done && pft_done;
@@ -225,6 +230,20 @@ module txd_ingress
   // Report each new segment
   assign o_seg_new_valid = desc_we;
   assign o_seg_new_id = desc_wdata.seg_id;
+  assign o_seg_new_len = desc_wdata.len;
+  assign o_seg_new_first_page = desc_wdata.first_page;
+
+  // Count the pages handed out
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pages_out_r <= '0;
+    end else begin
+      pages_out_r <= pages_out_r + (PAGE_W + 1)'(page_pop) -
+          (PAGE_W + 1)'(i_page_free_valid && o_page_free_ready);
+    end
+  end
+
+  assign o_pages_free = page_list_done ? (PAGE_W + 1)'(NUM_PAGES) - pages_out_r : '0;
 
   // Descriptor reads for starts and for the egress
   assign start_credit = (32'(start_level) + 32'(start_pending)) < DESC_FIFO_DEPTH;
@@ -314,6 +333,9 @@ module txd_ingress
     end
   end
 
+  a_pages_out_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pages_out_r) <= NUM_PAGES)
+  else $error("txd_ingress: more pages handed out than the buffer holds");
   a_tready_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_s_axis_tready)
   else $error("txd_ingress: TREADY high after reset");

@@ -3,7 +3,11 @@
 module txd_core
   import txd_pkg::*;
   import txd_regs_pkg::NUM_EXT_INTS;
-(
+#(
+    // Free each page once every thread of its segment has passed it, and take
+    // the descriptor frees of the egress as segment releases
+    parameter bit EARLY_FREE = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -18,6 +22,7 @@ module txd_core
     output logic                  o_seg_new_valid,
     output logic [  SEG_ID_W-1:0] o_seg_new_id,
     output logic                  o_input_open,
+    output logic [      PAGE_W:0] o_pages_free,
 
     // Events and done tokens out
     output logic       o_out_valid,
@@ -36,9 +41,12 @@ module txd_core
     input  pb_rd_req_t  i_rd_req,
     output logic        o_rd_resp_valid,
     output pb_rd_resp_t o_rd_resp,
+    // Unused when the core frees pages itself
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        i_page_free_valid,
-    output logic        o_page_free_ready,
     input  page_t       i_page_free,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        o_page_free_ready,
     input  logic        i_seg_free_valid,
     output logic        o_seg_free_ready,
     input  seg_id_t     i_seg_free,
@@ -172,6 +180,7 @@ module txd_core
   // Context manager, clusters and match unit
   logic seg_start_valid;
   logic seg_start_ready;
+  logic open_ready;
   seg_start_t seg_start;
   logic [NUM_CLUSTERS-1:0] create_valid;
   logic [NUM_CLUSTERS-1:0] create_ready;
@@ -235,6 +244,25 @@ module txd_core
   logic [L2_BANKS-1:0] stat_l2_mshr_full;
   logic stat_tags_full;
 
+  // Frees into the ingress
+  logic ing_page_free_valid;
+  logic ing_page_free_ready;
+  page_t ing_page_free;
+  logic ing_seg_free_valid;
+  logic ing_seg_free_ready;
+  seg_id_t ing_seg_free;
+  logic [NUM_CLUSTERS-1:0] report_ready;
+
+  // Arrivals and position reports serve only the early free
+  /* verilator lint_off UNUSEDSIGNAL */
+  offset_t seg_new_len;
+  page_t seg_new_first_page;
+  logic [NUM_CLUSTERS-1:0] report_valid;
+  logic [NUM_CLUSTERS-1:0] report_end;
+  seg_id_t report_seg[NUM_CLUSTERS];
+  gidx_t report_gidx[NUM_CLUSTERS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign units_init_done = ingress_init_done && fcm_init_done && l2_init_done;
 
   // Ingress
@@ -259,12 +287,12 @@ module txd_core
       .i_finish_valid      (finish_valid),
       .o_finish_ready      (finish_ready),
       .i_finish            (finish),
-      .i_seg_free_valid    (i_seg_free_valid),
-      .o_seg_free_ready    (o_seg_free_ready),
-      .i_seg_free          (i_seg_free),
-      .i_page_free_valid   (i_page_free_valid),
-      .o_page_free_ready   (o_page_free_ready),
-      .i_page_free         (i_page_free),
+      .i_seg_free_valid    (ing_seg_free_valid),
+      .o_seg_free_ready    (ing_seg_free_ready),
+      .i_seg_free          (ing_seg_free),
+      .i_page_free_valid   (ing_page_free_valid),
+      .o_page_free_ready   (ing_page_free_ready),
+      .i_page_free         (ing_page_free),
       .i_desc_rd_valid     (i_desc_rd_valid),
       .o_desc_rd_ready     (o_desc_rd_ready),
       .i_desc_rd           (i_desc_rd),
@@ -277,10 +305,56 @@ module txd_core
       .o_err_oversize      (err_oversize),
       .o_err_zero_len      (err_zero_len),
       .o_seg_new_valid     (o_seg_new_valid),
-      .o_seg_new_id        (o_seg_new_id)
+      .o_seg_new_id        (o_seg_new_id),
+      .o_seg_new_len       (seg_new_len),
+      .o_seg_new_first_page(seg_new_first_page),
+      .o_pages_free        (o_pages_free)
   );
 
   assign o_input_open = input_open;
+
+  // Page and descriptor frees
+  if (EARLY_FREE) begin : g_early_free
+    txd_page_free u_page_free (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_arrival_valid     (o_seg_new_valid),
+        .i_arrival_seg       (o_seg_new_id),
+        .i_arrival_len       (seg_new_len),
+        .i_arrival_first_page(seg_new_first_page),
+        .i_link_wr_valid     (pb_link_wr_valid),
+        .i_link_wr           (pb_link_wr),
+        .i_open_valid        (seg_start_valid && seg_start_ready),
+        .o_open_ready        (open_ready),
+        .i_open_seg          (seg_start.seg_id),
+        .i_open_mask         (seg_start.group_mask),
+        .i_report_valid      (report_valid),
+        .o_report_ready      (report_ready),
+        .i_report_end        (report_end),
+        .i_report_seg        (report_seg),
+        .i_report_gidx       (report_gidx),
+        .i_release_valid     (i_seg_free_valid),
+        .o_release_ready     (o_seg_free_ready),
+        .i_release_seg       (i_seg_free),
+        .o_page_free_valid   (ing_page_free_valid),
+        .i_page_free_ready   (ing_page_free_ready),
+        .o_page_free         (ing_page_free),
+        .o_seg_free_valid    (ing_seg_free_valid),
+        .i_seg_free_ready    (ing_seg_free_ready),
+        .o_seg_free          (ing_seg_free)
+    );
+
+    assign o_page_free_ready = 1'b0;
+  end else begin : g_release_free
+    assign open_ready          = 1'b1;
+    assign report_ready        = '0;
+    assign ing_page_free_valid = i_page_free_valid;
+    assign o_page_free_ready   = ing_page_free_ready;
+    assign ing_page_free       = i_page_free;
+    assign ing_seg_free_valid  = i_seg_free_valid;
+    assign o_seg_free_ready    = ing_seg_free_ready;
+    assign ing_seg_free        = i_seg_free;
+  end
 
   // Payload buffer
   txd_payload_buf u_payload_buf (
@@ -315,7 +389,7 @@ module txd_core
       .i_finish_ready      (finish_ready),
       .o_finish            (finish),
       .o_seg_start_valid   (seg_start_valid),
-      .i_seg_start_ready   (seg_start_ready),
+      .i_seg_start_ready   (seg_start_ready && open_ready),
       .o_seg_start         (seg_start),
       .o_create_valid      (create_valid),
       .i_create_ready      (create_ready),
@@ -387,7 +461,8 @@ module txd_core
     end
 
     txd_cluster #(
-        .CLUSTER_ID(c)
+        .CLUSTER_ID  (c),
+        .PAGE_REPORTS(EARLY_FREE)
     ) u_cluster (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
@@ -422,7 +497,12 @@ module txd_core
         .i_oldest_bound  (oldest_bound),
         .o_stats         (cluster_stats[c]),
         .o_stat_hot_hits (cluster_hot_hits[c]),
-        .o_stat_no_warp  (cluster_no_warp[c])
+        .o_stat_no_warp  (cluster_no_warp[c]),
+        .o_report_valid  (report_valid[c]),
+        .i_report_ready  (report_ready[c]),
+        .o_report_end    (report_end[c]),
+        .o_report_seg    (report_seg[c]),
+        .o_report_gidx   (report_gidx[c])
     );
   end
 
@@ -433,7 +513,7 @@ module txd_core
       .i_accept_valid     (accept_valid),
       .o_accept_ready     (accept_ready),
       .i_accept           (accept),
-      .i_seg_start_valid  (seg_start_valid),
+      .i_seg_start_valid  (seg_start_valid && open_ready),
       .o_seg_start_ready  (seg_start_ready),
       .i_seg_start        (seg_start),
       .o_done_valid       (done_valid),

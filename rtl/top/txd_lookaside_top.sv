@@ -105,20 +105,17 @@ module txd_lookaside_top
   logic                            out_valid;
   logic                            out_ready;
   match_out_t                      out;
-  logic                            desc_rd_valid;
+  // The core frees pages itself, so its descriptor and row reads are idle
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                            desc_rd_ready;
-  seg_id_t                         desc_rd;
   logic                            desc_rd_resp_valid;
-  logic                            desc_rd_resp_ready;
   seg_desc_t                       desc_rd_resp;
-  logic                            rd_req_valid;
   logic                            rd_req_ready;
-  pb_rd_req_t                      rd_req;
   logic                            rd_resp_valid;
   pb_rd_resp_t                     rd_resp;
-  logic                            page_free_valid;
   logic                            page_free_ready;
-  page_t                           page_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [         PAGE_W:0] pages_free;
   logic                            seg_free_valid;
   logic                            seg_free_ready;
   seg_id_t                         seg_free;
@@ -161,7 +158,9 @@ module txd_lookaside_top
   logic                            seg_done;
 
   // Shared core
-  txd_core u_core (
+  txd_core #(
+      .EARLY_FREE(1'b1)
+  ) u_core (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_s_axis_tvalid     (s_axis_tvalid),
@@ -174,23 +173,24 @@ module txd_lookaside_top
       .o_seg_new_valid     (seg_new_valid),
       .o_seg_new_id        (seg_new_id),
       .o_input_open        (input_open),
+      .o_pages_free        (pages_free),
       .o_out_valid         (out_valid),
       .i_out_ready         (out_ready),
       .o_out               (out),
-      .i_desc_rd_valid     (desc_rd_valid),
+      .i_desc_rd_valid     (1'b0),
       .o_desc_rd_ready     (desc_rd_ready),
-      .i_desc_rd           (desc_rd),
+      .i_desc_rd           ('0),
       .o_desc_rd_resp_valid(desc_rd_resp_valid),
-      .i_desc_rd_resp_ready(desc_rd_resp_ready),
+      .i_desc_rd_resp_ready(1'b1),
       .o_desc_rd_resp      (desc_rd_resp),
-      .i_rd_req_valid      (rd_req_valid),
+      .i_rd_req_valid      (1'b0),
       .o_rd_req_ready      (rd_req_ready),
-      .i_rd_req            (rd_req),
+      .i_rd_req            ('0),
       .o_rd_resp_valid     (rd_resp_valid),
       .o_rd_resp           (rd_resp),
-      .i_page_free_valid   (page_free_valid),
+      .i_page_free_valid   (1'b0),
       .o_page_free_ready   (page_free_ready),
-      .i_page_free         (page_free),
+      .i_page_free         ('0),
       .i_seg_free_valid    (seg_free_valid),
       .o_seg_free_ready    (seg_free_ready),
       .i_seg_free          (seg_free),
@@ -281,6 +281,7 @@ module txd_lookaside_top
       .i_cq_tail    (cq_tail),
       .i_cq_phase   (cq_phase),
       .i_cq_full    (cq_full),
+      .i_pages_free (pages_free),
       .i_desc_taken (desc_taken),
       .i_desc_err   (desc_err),
       .i_payload_err(payload_err),
@@ -333,59 +334,45 @@ module txd_lookaside_top
 
   // Completion records and release
   txd_egress_lookaside u_egress (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_open              (input_open),
-      .i_in_valid          (out_valid),
-      .o_in_ready          (out_ready),
-      .i_in                (out),
-      .i_tag_wr_valid      (tag_wr_valid),
-      .i_tag_wr            (tag_wr),
-      .i_cfg               (ring_cfg),
-      .i_cq_reset          (cq_reset),
-      .o_cq_tail           (cq_tail),
-      .o_cq_phase          (cq_phase),
-      .o_cq_full           (cq_full),
-      .o_m_dma_awid        (o_m_dma_awid),
-      .o_m_dma_awaddr      (o_m_dma_awaddr),
-      .o_m_dma_awlen       (o_m_dma_awlen),
-      .o_m_dma_awsize      (o_m_dma_awsize),
-      .o_m_dma_awburst     (o_m_dma_awburst),
-      .o_m_dma_awvalid     (o_m_dma_awvalid),
-      .i_m_dma_awready     (i_m_dma_awready),
-      .o_m_dma_wdata       (o_m_dma_wdata),
-      .o_m_dma_wstrb       (o_m_dma_wstrb),
-      .o_m_dma_wlast       (o_m_dma_wlast),
-      .o_m_dma_wvalid      (o_m_dma_wvalid),
-      .i_m_dma_wready      (i_m_dma_wready),
-      .i_m_dma_bid         (i_m_dma_bid),
-      .i_m_dma_bresp       (i_m_dma_bresp),
-      .i_m_dma_bvalid      (i_m_dma_bvalid),
-      .o_m_dma_bready      (o_m_dma_bready),
-      .o_record_done       (record_done),
-      .o_record_err        (record_err),
-      .o_seg_done          (seg_done),
-      .o_stat_out_held     (stat_out_held),
-      .o_desc_rd_valid     (desc_rd_valid),
-      .i_desc_rd_ready     (desc_rd_ready),
-      .o_desc_rd           (desc_rd),
-      .i_desc_rd_resp_valid(desc_rd_resp_valid),
-      .o_desc_rd_resp_ready(desc_rd_resp_ready),
-      .i_desc_rd_resp      (desc_rd_resp),
-      .o_rd_req_valid      (rd_req_valid),
-      .i_rd_req_ready      (rd_req_ready),
-      .o_rd_req            (rd_req),
-      .i_rd_resp_valid     (rd_resp_valid),
-      .i_rd_resp           (rd_resp),
-      .o_page_free_valid   (page_free_valid),
-      .i_page_free_ready   (page_free_ready),
-      .o_page_free         (page_free),
-      .o_seg_free_valid    (seg_free_valid),
-      .i_seg_free_ready    (seg_free_ready),
-      .o_seg_free          (seg_free),
-      .o_seg_released      (seg_released),
-      .o_seg_released_slot (seg_released_slot),
-      .i_slot_epoch        (slot_epoch)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_open             (input_open),
+      .i_in_valid         (out_valid),
+      .o_in_ready         (out_ready),
+      .i_in               (out),
+      .i_tag_wr_valid     (tag_wr_valid),
+      .i_tag_wr           (tag_wr),
+      .i_cfg              (ring_cfg),
+      .i_cq_reset         (cq_reset),
+      .o_cq_tail          (cq_tail),
+      .o_cq_phase         (cq_phase),
+      .o_cq_full          (cq_full),
+      .o_m_dma_awid       (o_m_dma_awid),
+      .o_m_dma_awaddr     (o_m_dma_awaddr),
+      .o_m_dma_awlen      (o_m_dma_awlen),
+      .o_m_dma_awsize     (o_m_dma_awsize),
+      .o_m_dma_awburst    (o_m_dma_awburst),
+      .o_m_dma_awvalid    (o_m_dma_awvalid),
+      .i_m_dma_awready    (i_m_dma_awready),
+      .o_m_dma_wdata      (o_m_dma_wdata),
+      .o_m_dma_wstrb      (o_m_dma_wstrb),
+      .o_m_dma_wlast      (o_m_dma_wlast),
+      .o_m_dma_wvalid     (o_m_dma_wvalid),
+      .i_m_dma_wready     (i_m_dma_wready),
+      .i_m_dma_bid        (i_m_dma_bid),
+      .i_m_dma_bresp      (i_m_dma_bresp),
+      .i_m_dma_bvalid     (i_m_dma_bvalid),
+      .o_m_dma_bready     (o_m_dma_bready),
+      .o_record_done      (record_done),
+      .o_record_err       (record_err),
+      .o_seg_done         (seg_done),
+      .o_stat_out_held    (stat_out_held),
+      .o_seg_free_valid   (seg_free_valid),
+      .i_seg_free_ready   (seg_free_ready),
+      .o_seg_free         (seg_free),
+      .o_seg_released     (seg_released),
+      .o_seg_released_slot(seg_released_slot),
+      .i_slot_epoch       (slot_epoch)
   );
 
 endmodule
