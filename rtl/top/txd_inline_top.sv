@@ -120,6 +120,7 @@ module txd_inline_top
   logic                              seg_new_valid;
   seg_id_t                           seg_new_id;
   logic                              input_open;
+  logic        [           PAGE_W:0] pages_free;
   // verilator lint_on UNUSEDSIGNAL
 
   // Shared core
@@ -136,6 +137,7 @@ module txd_inline_top
       .o_seg_new_valid     (seg_new_valid),
       .o_seg_new_id        (seg_new_id),
       .o_input_open        (input_open),
+      .o_pages_free        (pages_free),
       .o_out_valid         (out_valid),
       .i_out_ready         (out_ready),
       .o_out               (out),
