@@ -21,5 +21,8 @@ rtl/ingress/txd_ingress_seg.sv
 rtl/ingress/txd_ingress_pft.sv
 rtl/ingress/txd_ingress.sv
 rtl/ingress/txd_payload_buf.sv
+rtl/ingress/txd_page_walk.sv
+rtl/ingress/txd_page_free.sv
 dv/unit/ingress/tb_ingress.sv
 dv/unit/ingress/tb_payload_buf.sv
+dv/unit/ingress/tb_page_free.sv

@@ -73,6 +73,9 @@ module tb_ingress;
   logic err_zero_len;
   logic seg_new_valid;
   seg_id_t seg_new_id;
+  offset_t seg_new_len;
+  page_t seg_new_first_page;
+  logic [PAGE_W:0] pages_free;
 
   // Knobs
   int num_packets;
@@ -165,7 +168,10 @@ module tb_ingress;
       .o_err_oversize      (err_oversize),
       .o_err_zero_len      (err_zero_len),
       .o_seg_new_valid     (seg_new_valid),
-      .o_seg_new_id        (seg_new_id)
+      .o_seg_new_id        (seg_new_id),
+      .o_seg_new_len       (seg_new_len),
+      .o_seg_new_first_page(seg_new_first_page),
+      .o_pages_free        (pages_free)
   );
 
   initial begin
@@ -362,6 +368,9 @@ module tb_ingress;
     for (int p = 0; p < NUM_PAGES; p++) begin
       if (page_owner[p] != -1) fail($sformatf("page %0d still held", p));
     end
+    if (pages_free != (PAGE_W + 1)'(NUM_PAGES)) begin
+      fail($sformatf("free page count %0d when idle, expected %0d", pages_free, NUM_PAGES));
+    end
 
     $display("tb_ingress: %0d packets, %0d malformed, %0d zero-length", num_packets, malformed_seen, zero_seen);
     $display("tb_ingress: up to %0d segments waiting behind one flow, %0d starts waited for a finish",
@@ -519,6 +528,13 @@ module tb_ingress;
           if (pkt.len == 0) zero_seen++;
           if (err_malformed != pkt.malformed) fail($sformatf("packet %0d: malformed pulse %0d", pkt.index, err_malformed));
           if (err_zero_len != (pkt.len == 0)) fail($sformatf("packet %0d: zero-length pulse %0d", pkt.index, err_zero_len));
+          if (seg_new_len != offset_t'(pkt.len)) begin
+            fail($sformatf("packet %0d: new segment length %0d, expected %0d", pkt.index, seg_new_len, pkt.len));
+          end
+          if (pkt.pages.size() > 0 && seg_new_first_page != page_t'(pkt.pages[0])) begin
+            fail($sformatf("packet %0d: new segment first page %0d, expected %0d", pkt.index,
+                           seg_new_first_page, pkt.pages[0]));
+          end
           if (err_oversize) fail($sformatf("packet %0d: oversize pulse", pkt.index));
         end
       end
