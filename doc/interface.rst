@@ -852,7 +852,7 @@ Each record carries a phase bit. Records of the first pass through the ring afte
      - The 128-bit event record of the inline variant
      - [147:128] flow ID, [163:148] match count, [164] err, [165] rescan, [166] len_err, [167] dma_err, [183:168] epoch, [184] slot, [255:185] zero
 
-The segment record's fields have the meaning of the inline output TUSER fields. len_err and dma_err are described under Lookaside errors. A segment is released, for the slot counts and CNT[2], when its segment record is taken by the W channel, and its pages and descriptor are returned then.
+The segment record's fields have the meaning of the inline output TUSER fields. len_err and dma_err are described under Lookaside errors. A segment is released, for the slot counts and CNT[2], when its segment record is taken by the W channel. Its pages are returned earlier, as the scan of every group moves past them, and its descriptor once it is released and every thread of it has ended. PAGES_FREE counts the payload pages on the free list, and it reads 2,048 whenever no segment is held in the block.
 
 A record counts as written when its write response has returned, whatever the response. The block counts the records written since the completion interrupt (INT_STATUS bit 10) was last raised. The interrupt is raised when the count reaches CQ_IRQ[15:0], or when CQ_IRQ[31:16] x 64 cycles have passed since the count left zero, and either raise sets the count to zero. A zero in either field disables that trigger.
 
@@ -952,6 +952,11 @@ The lookaside variant maps these registers in the window from 0x0200 to 0x02FF. 
      - RW
      - 0x00000001
      - [15:0] records per interrupt, [31:16] longest wait in units of 64 cycles
+   * - 0x0238
+     - PAGES_FREE
+     - RO
+     - 0
+     - [11:0] payload buffer pages on the free list, 2,048 once the block is ready and whenever no segment is held
    * - 0x0240 + 4n
      - RING_CNT[n]
      - RO

@@ -204,6 +204,10 @@ The ingress owns the per-flow pending lists in its pending-flow table, which is 
 
 The flow context manager pops the start queue, takes the head segment of that flow, and sets the busy flag. It finds the flow's 32-byte context in its cache or in DRAM and applies the segment's flow_start. It binds the version, sends a segment start record to the match unit and creates one thread per group, on lanes chosen round-robin among lanes with free entries using per-lane credits. When every group has reported its final state, the segment has finished scanning. The manager saves the states, applies flow_end by invalidating the context, and tells the ingress, which clears busy and requeues the flow if its list is not empty. A flow's next segment therefore never starts before its previous one has finished in every group, and flow flags take effect in arrival order. A segment with no groups to scan (length 0, malformed, or a profile with no groups) finishes at once, still in order.
 
+Pages go back to the free list in one of two ways. The inline egress frees each page after the last beat of its segment has left, and the descriptor with it. The lookaside payload is not sent on, so there each page is freed as soon as every group's thread of its segment has moved past it, and the buffer holds only payload still to be scanned. Each segment keeps one position per group of the mask fixed at its start, counted in whole pages left behind, and a free cursor. A thread moves its group's position on by one page when the window that reads the last bytes of a page has returned from the payload buffer. A thread that ends for any reason (finish, read error or table error) moves its group's position to the segment end when its completion marker leaves the cluster. Whenever the lowest position rises, the cursor frees the pages below it in chain order, one page a cycle, and reads each page's link before that page is freed. A segment that starts without threads (no groups, zero length, malformed, or a descriptor or DMA error) has an empty mask, so its cursor runs to the tail at once. The descriptor is freed once its segment record has been written and every thread of the segment has ended, which is also when the last page has gone. The chain is walked once, by the cursor, so no page is freed twice and no link is followed after its page was reused.
+
+The position reports of a cluster pass through one queue, so a thread's page reports always reach the free unit ahead of its end. A window that finishes a page is sent to the payload buffer only while its report has a place reserved, and a completion marker enters the cluster's output only when every page report before it is queued and room is held for its end, so no report is ever dropped. Segment starts are applied ahead of every report, because a segment's threads are created only after its start has been queued.
+
 The context cache is 4-way set-associative with LRU replacement and write-back to a DRAM array indexed by flow ID. A context is pinned while its flow is scanning, has a segment whose done token has not yet left the match unit, or has a context transfer in flight. Flows that only have pending segments are not pinned and may be evicted. The manager tracks every write-back until its response, and a fetch of a flow whose write-back is outstanding is served from the write-back buffer or waits. Context misses are handled out of order across flows. Thread completions never wait behind a start that is blocked on a context miss or on lane credits. To keep that promise, segments finished by their last completion take the finish port ahead of segments that finish unscanned once two of them are waiting.
 
 The tags and way state of a set share one RAM row, which holds for each way the tag, the resident, busy and write-error bits, a count of started segments, a scan parity and the LRU age. The lookup reads the row in the cycle it selects a request, decides hit, fetch, write-back or retry in the next cycle and writes the row a cycle later. The two rows still on their way into the RAM are forwarded, so the lookup takes one request every cycle, even when consecutive requests fall in one set. Write-back responses and the replays of filled misses pass through the same lookup, so the row has a single writer. Drained done tokens and finished segments are counted in RAMs of their own, one row per set, each updated by a read-modify-write with the previous row forwarded. The lookup reads a copy of these counts, which can lag by two cycles. A lagging count only keeps a way held a little longer. The group masks of scanning segments are kept the same way, one row per set. The start stages create up to two threads a cycle, one on each half of the clusters.
