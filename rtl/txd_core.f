@@ -36,6 +36,7 @@ rtl/cluster/txd_opcoll_shadow.sv
 rtl/cluster/txd_opcoll_steps.sv
 rtl/cluster/txd_opcoll_wake.sv
 rtl/cluster/txd_opcoll.sv
+rtl/cluster/txd_page_report.sv
 rtl/cluster/txd_warp_sched.sv
 rtl/cluster/txd_win_fetch.sv
 rtl/cluster/txd_writeback.sv
@@ -61,6 +62,8 @@ rtl/ingress/txd_ingress_pft.sv
 rtl/ingress/txd_ingress_queue.sv
 rtl/ingress/txd_ingress_seg.sv
 rtl/ingress/txd_payload_buf.sv
+rtl/ingress/txd_page_walk.sv
+rtl/ingress/txd_page_free.sv
 rtl/l2/txd_axi_master.sv
 rtl/l2/txd_l2.sv
 rtl/l2/txd_l2_mshr.sv

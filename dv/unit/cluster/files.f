@@ -34,6 +34,7 @@ rtl/cluster/txd_opcoll_shadow.sv
 rtl/cluster/txd_opcoll_steps.sv
 rtl/cluster/txd_opcoll_wake.sv
 rtl/cluster/txd_opcoll.sv
+rtl/cluster/txd_page_report.sv
 rtl/cluster/txd_writeback.sv
 rtl/cluster/txd_warp_sched.sv
 rtl/cluster/txd_win_fetch.sv
