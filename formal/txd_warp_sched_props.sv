@@ -4,46 +4,62 @@ module txd_warp_sched_props
   import txd_pkg::*;
   import txd_cluster_pkg::*;
 #(
-    localparam int PIPE = 2 + XPIPE_LATENCY
+    parameter  int SLOTS   = NUM_WARP_SLOTS,
+    parameter  int AGE_W   = 16,
+    localparam int SLOT_W  = $clog2(SLOTS),
+    localparam int PIPE    = 2 + XPIPE_LATENCY,
+    localparam int ISSUE_W = $clog2(16 + 1)
 ) (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input logic [     NUM_LANES-1:0] i_stay,
-    input logic [     NUM_LANES-1:0] o_s5_mask,
-    input logic [NUM_WARP_SLOTS-1:0] empty_bits,
-    input logic [NUM_WARP_SLOTS-1:0] ready_bits,
-    input logic [NUM_WARP_SLOTS-1:0] flight_bits,
-    input logic [          PIPE-1:0] pipe_valid,
-    input logic [       WSLOT_W-1:0] pipe_slot  [PIPE],
-    input logic                      pick_go,
-    input logic [       WSLOT_W-1:0] pick_slot,
-    input logic                      form_go,
-    input logic [       WSLOT_W-1:0] form_slot,
-    input logic                      s5_valid,
-    input logic [       WSLOT_W-1:0] s5_slot
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [NUM_LANES-1:0] i_stay,
+    input logic [NUM_LANES-1:0] o_s5_mask,
+    input logic [    SLOTS-1:0] empty_bits,
+    input logic [    SLOTS-1:0] ready_bits,
+    input logic [    SLOTS-1:0] flight_bits,
+    input logic [     PIPE-1:0] pipe_valid,
+    input logic [   SLOT_W-1:0] pipe_slot   [ PIPE],
+    input logic [NUM_LANES-1:0] pipe_mask   [ PIPE],
+    input logic [NUM_LANES-1:0] slot_fold   [SLOTS],
+    input logic [  ISSUE_W-1:0] slot_issues [SLOTS],
+    input logic [    AGE_W-1:0] slot_age    [SLOTS],
+    input logic [         15:0] oldest_bound,
+    input logic                 issue_go,
+    input logic                 switch_out,
+    input logic [NUM_LANES-1:0] fold_lanes,
+    input logic [   SLOT_W-1:0] target_slot,
+    input logic                 pick_go,
+    input logic [   SLOT_W-1:0] pick_slot,
+    input logic                 form_go,
+    input logic [   SLOT_W-1:0] form_slot,
+    input logic                 s5_valid,
+    input logic [   SLOT_W-1:0] s5_slot
 );
 
-  // A ready slot is passed over at most once for every other slot
-  localparam int ISSUE_BOUND = NUM_WARP_SLOTS - 1;
-  localparam int WAIT_W = $clog2(NUM_WARP_SLOTS) + 2;
+  // A ready slot issues within the oldest-first bound plus three cycles for
+  // every slot, which covers the fallback's latency and the older slots
+  // that go first. A slot issues at most 16 times after it was formed.
+  localparam int WAIT_MARGIN = 3 * SLOTS;
+  localparam int ISSUE_CAP = 16;
+  localparam int WAIT_W = AGE_W + 1;
 
   // Count the cycles each slot has been ready and not picked
-  logic [        WAIT_W-1:0] wait_r [NUM_WARP_SLOTS];
-  logic [NUM_WARP_SLOTS-1:0] picked;
+  logic [WAIT_W-1:0] wait_r [SLOTS];
+  logic [ SLOTS-1:0] picked;
 
   always_comb begin
-    for (int s = 0; s < NUM_WARP_SLOTS; s++) begin
-      picked[s] = pick_go && pick_slot == WSLOT_W'(s);
+    for (int s = 0; s < SLOTS; s++) begin
+      picked[s] = pick_go && pick_slot == SLOT_W'(s);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < NUM_WARP_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         wait_r[s] <= '0;
       end
     end else begin
-      for (int s = 0; s < NUM_WARP_SLOTS; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (!ready_bits[s] || picked[s]) begin
           wait_r[s] <= '0;
         end else if (wait_r[s] != '1) begin
@@ -58,18 +74,41 @@ module txd_warp_sched_props
   logic flight_ok;
   logic pick_ok;
   logic form_ok;
+  logic cap_ok;
+  logic fold_ok;
+  logic age_ok;
 
   always_comb begin
     bound_ok = 1'b1;
-    for (int s = 0; s < NUM_WARP_SLOTS; s++) begin
-      if (int'(wait_r[s]) > ISSUE_BOUND) bound_ok = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (int'(wait_r[s]) > int'(oldest_bound) + WAIT_MARGIN) bound_ok = 1'b0;
+    end
+
+    // Cap issues, and switch out at the write-back of the last one
+    cap_ok = !(issue_go && int'(slot_issues[pick_slot]) >= ISSUE_CAP)
+        && !(s5_valid && int'(slot_issues[s5_slot]) >= ISSUE_CAP && !switch_out);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (int'(slot_issues[s]) > ISSUE_CAP) cap_ok = 1'b0;
+    end
+
+    // Folded threads issue only after the target's step in flight was
+    // written back, and the target never switches out before they issue
+    fold_ok = !(s5_valid && slot_fold[s5_slot] != '0 && switch_out)
+        && !(fold_lanes != '0 && s5_valid && s5_slot == target_slot);
+    for (int i = 0; i < PIPE; i++) begin
+      if (pipe_valid[i] && (pipe_mask[i] & slot_fold[pipe_slot[i]]) != '0) fold_ok = 1'b0;
+    end
+
+    age_ok = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (wait_r[s] > WAIT_W'(slot_age[s])) age_ok = 1'b0;
     end
     flight_ok = 1'b1;
-    for (int s = 0; s < NUM_WARP_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       int steps;
       steps = 0;
       for (int i = 0; i < PIPE; i++) begin
-        if (pipe_valid[i] && pipe_slot[i] == WSLOT_W'(s)) steps++;
+        if (pipe_valid[i] && pipe_slot[i] == SLOT_W'(s)) steps++;
       end
       if (steps != int'(flight_bits[s])) flight_ok = 1'b0;
     end
@@ -83,7 +122,7 @@ module txd_warp_sched_props
 
   always_comb begin
     wait_longest = '0;
-    for (int s = 0; s < NUM_WARP_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (wait_r[s] > wait_longest) wait_longest = wait_r[s];
     end
   end
@@ -95,9 +134,18 @@ module txd_warp_sched_props
     init_r <= 1'b0;
   end
 
+  // Keep the bound small and fixed so that a wait past it is reachable
+  logic [15:0] bound_r;
+
+  always_ff @(posedge i_clk) begin
+    bound_r <= oldest_bound;
+  end
+
   always_comb begin
     if (init_r) assume (!i_rst_n);
     assume ((i_stay & ~o_s5_mask) == '0);
+    assume (oldest_bound <= 16'd`TXD_FORMAL_BOUND);
+    if (!init_r) assume (oldest_bound == bound_r);
   end
 
   // Proof properties
@@ -109,14 +157,20 @@ module txd_warp_sched_props
   assert property (@(posedge i_clk) !i_rst_n || flight_ok);
   a_form_empty :
   assert property (@(posedge i_clk) !i_rst_n || form_ok);
+  a_issue_cap :
+  assert property (@(posedge i_clk) !i_rst_n || cap_ok);
+  a_fold_written :
+  assert property (@(posedge i_clk) !i_rst_n || fold_ok);
+
+  // Strengthen the induction: a wait never exceeds the slot's age
+  a_wait_age :
+  assert property (@(posedge i_clk) !i_rst_n || age_ok);
 
   // Reachability
-  // A wait of the full bound needs every other slot to issue ahead of the
-  // waiting one in a single rotation that starts just past it, so the waiting
-  // slot issued last and is normally still in flight. Such a wait was not
-  // reached, so the cover takes one cycle under the bound, on any slot.
-  c_issue_bound :
-  cover property (@(posedge i_clk) i_rst_n && int'(wait_longest) == ISSUE_BOUND - 1);
+  c_wait_past_bound :
+  cover property (@(posedge i_clk) i_rst_n && (int'(wait_longest) > int'(oldest_bound) + 1));
+  c_fold :
+  cover property (@(posedge i_clk) i_rst_n && (fold_lanes != '0));
 
 `else
   // Concurrent properties
@@ -135,25 +189,46 @@ module txd_warp_sched_props
 
   a_issue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bound_ok)
-  else $error("txd_warp_sched_props: ready slot waited more than %0d cycles", ISSUE_BOUND);
+  else
+    $error(
+        "txd_warp_sched_props: ready slot waited more than %0d cycles", oldest_bound + WAIT_MARGIN
+    );
+  a_issue_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_ok)
+  else $error("txd_warp_sched_props: slot issued past its cap or kept after it");
+  a_fold_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fold_ok)
+  else $error("txd_warp_sched_props: folded threads issued before the target's write-back");
 `endif
 
 endmodule
 
-bind txd_warp_sched txd_warp_sched_props u_warp_sched_props (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_stay     (i_stay),
-    .o_s5_mask  (o_s5_mask),
-    .empty_bits (empty_bits),
-    .ready_bits (ready_bits),
-    .flight_bits(flight_bits),
-    .pipe_valid (pipe_valid_r),
-    .pipe_slot  (pipe_slot_r),
-    .pick_go    (pick_go),
-    .pick_slot  (pick_slot),
-    .form_go    (form_go),
-    .form_slot  (form_slot),
-    .s5_valid   (s5_valid),
-    .s5_slot    (s5_slot)
+bind txd_warp_sched txd_warp_sched_props #(
+    .SLOTS(SLOTS),
+    .AGE_W(AGE_W)
+) u_warp_sched_props (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_stay      (i_stay),
+    .o_s5_mask   (o_s5_mask),
+    .empty_bits  (empty_bits),
+    .ready_bits  (ready_bits),
+    .flight_bits (flight_bits),
+    .pipe_valid  (pipe_valid_r),
+    .pipe_slot   (pipe_slot_r),
+    .pipe_mask   (pipe_mask_r),
+    .slot_fold   (slot_fold_r),
+    .slot_issues (slot_issues_r),
+    .slot_age    (slot_age_r),
+    .oldest_bound(i_oldest_bound),
+    .issue_go    (issue_go),
+    .switch_out  (switch_out),
+    .fold_lanes  (fold_lanes),
+    .target_slot (target_slot_r),
+    .pick_go     (pick_go),
+    .pick_slot   (pick_slot),
+    .form_go     (form_go),
+    .form_slot   (form_slot),
+    .s5_valid    (s5_valid),
+    .s5_slot     (s5_slot)
 );
