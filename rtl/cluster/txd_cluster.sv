@@ -105,6 +105,7 @@ module txd_cluster
   entry_t                     s6_entry          [NUM_LANES];
   logic    [   NUM_LANES-1:0] s5_mask;
   logic                       switch_out;
+  logic    [   NUM_LANES-1:0] fold;
 
   logic    [   NUM_LANES-1:0] s5_lane_valid;
   logic    [   NUM_LANES-1:0] s5_we;
@@ -198,7 +199,7 @@ module txd_cluster
         .i_s5_to_ending    (s5_to_ending[l]),
         .i_s5_reserve_set  (s5_reserve_set[l]),
         .i_s5_marker       (s5_marker[l]),
-        .i_s6_valid        (s6_valid[l]),
+        .i_s6_valid        (s6_valid[l] && !fold[l]),
         .i_s6_entry        (s6_entry[l]),
         .i_wake_fire       (wake_fire[l]),
         .i_wake_entry      (wake[l].entry),
@@ -334,7 +335,8 @@ module txd_cluster
       .o_pick_entry      (pick_entry),
       .i_stay            (stay),
       .o_s5_mask         (s5_mask),
-      .o_switch_out      (switch_out)
+      .o_switch_out      (switch_out),
+      .o_fold            (fold)
   );
 
   // Copy the hot states and keys of every group
