@@ -115,7 +115,7 @@ FORMAL_MATCH_PKG := $(BUILD)/formal/pkg_match/txd_pkg.sv
 # bounded proof at a lower depth that still reaches its covers. The txd_mshr
 # and txd_warp_sched proofs take longer and run only in make formal.
 FORMAL_CI ?= txd_hot_arb.prove txd_hot_arb.cover txd_lane_queue.prove txd_lane_queue.cover \
-  txd_warp_sched.cover txd_xpipe_addr.prove txd_xpipe_alloc.prove \
+  txd_warp_sched.ci txd_warp_sched.cover txd_xpipe_addr.prove txd_xpipe_alloc.prove \
   txd_mshr.cover txd_l2_bank.ci txd_l2_bank.cover txd_match_merge.ci txd_match_merge.cover
 FORMAL_CI_TIMEOUT ?= 360
 
