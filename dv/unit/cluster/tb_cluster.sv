@@ -47,6 +47,7 @@ module tb_cluster;
 
   // Settings
   int     cycle_limit;
+  int     max_live;
   int     thread_total;
   int     max_len;
   int     threshold;
@@ -439,6 +440,7 @@ module tb_cluster;
   initial begin
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 300000;
     if (!$value$plusargs("threads=%d", thread_total)) thread_total = 400;
+    if (!$value$plusargs("max_live=%d", max_live)) max_live = 0;
     if (!$value$plusargs("max_len=%d", max_len)) max_len = 300;
     if (!$value$plusargs("threshold=%d", threshold)) threshold = 24;
     if (!$value$plusargs("oldest=%d", oldest)) oldest = 256;
@@ -737,6 +739,7 @@ module tb_cluster;
     byte unsigned payload[$];
     create_valid <= 1'b0;
     if (!creating || created >= thread_total) return;
+    if (max_live > 0 && created - finished >= max_live) return;
     if (scenario == "sameline" || scenario == "hotline") begin
       if (batch_left == 0) begin
         for (int l = 0; l < NUM_LANES; l++) if (credits[l] == 0) return;
@@ -1226,6 +1229,261 @@ module tb_cluster;
     end
   end
 
+  // Warp slot rules: a model of every slot's lanes and issue count, kept from
+  // formations, picks, write-backs and folds, against which the scheduler's
+  // picks, switch-outs and folds are checked
+  localparam int ISSUE_CAP = 16;
+  localparam int SLOT_WAIT_MARGIN = 3 * NUM_WARP_SLOTS;
+
+  typedef enum int {
+    MODEL_EMPTY,
+    MODEL_READY,
+    MODEL_FLIGHT
+  } model_state_e;
+
+  model_state_e                 model_state      [NUM_WARP_SLOTS];
+  logic         [NUM_LANES-1:0] model_mask       [NUM_WARP_SLOTS];
+  logic         [NUM_LANES-1:0] model_fold       [NUM_WARP_SLOTS];
+  int                           model_entry      [NUM_WARP_SLOTS] [   NUM_LANES];
+  int                           model_issues     [NUM_WARP_SLOTS];
+  bit                           model_got_fold   [NUM_WARP_SLOTS];
+  int                           model_wait       [NUM_WARP_SLOTS];
+  bit                           source_valid;
+  int                           source_slot;
+  logic         [NUM_LANES-1:0] source_stay;
+  longint                       fold_events;
+  longint                       fold_lanes_sum;
+  longint                       fold_in_flight;
+  longint                       fullest_mattered;
+  longint                       capped_outs;
+  longint                       capped_fold_outs;
+  int                           max_slot_wait;
+  longint                       occupied_sum;
+  longint                       thread_step_last [     NUM_LANES] [LANE_THREADS];
+  longint                       thread_gap_sum;
+  longint                       thread_gap_count;
+
+  function automatic int lanes_of(input logic [NUM_LANES-1:0] mask);
+    return $countones(mask);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (model_state[s]) begin
+        model_state[s] = MODEL_EMPTY;
+        model_mask[s] = '0;
+        model_fold[s] = '0;
+        model_issues[s] = 0;
+        model_got_fold[s] = 0;
+        model_wait[s] = 0;
+      end
+      source_valid = 0;
+      foreach (thread_step_last[l, e]) thread_step_last[l][e] = -1;
+    end else begin
+      automatic bit pick = dut.u_sched.pick_go;
+      automatic int ps = int'(dut.u_sched.pick_slot);
+      automatic bit again = dut.u_sched.pick_again;
+      automatic bit s5 = dut.u_sched.s5_valid;
+      automatic int s5s = int'(dut.u_sched.s5_slot);
+      automatic bit sw = dut.u_sched.switch_out;
+      automatic logic [NUM_LANES-1:0] fold = dut.fold;
+      automatic int target = int'(dut.u_sched.target_slot_r);
+      automatic logic [NUM_LANES-1:0] pend_at_pick = '0;
+      automatic int occupied = 0;
+
+      // Check a fold against the slot that switched out one cycle before
+      if (fold != '0) begin
+        automatic logic [NUM_LANES-1:0] room = ~(model_mask[target] | model_fold[target]);
+        fold_events++;
+        fold_lanes_sum += lanes_of(fold);
+        if (!source_valid) fail("threads folded without a switch-out");
+        else if ((fold & ~source_stay) != '0) fail("fold moved a thread that did not stay");
+        else if (fold != (source_stay & room)) begin
+          fail($sformatf(
+               "fold into slot %0d moved lanes %h, free stayed lanes are %h",
+               target,
+               fold,
+               source_stay & room
+               ));
+        end
+        if (model_state[target] == MODEL_EMPTY) fail($sformatf("fold into empty slot %0d", target));
+        if (s5 && s5s == target) fail($sformatf("fold into slot %0d in its write-back", target));
+        if (model_issues[target] >= ISSUE_CAP) fail($sformatf("fold into capped slot %0d", target));
+        if (lanes_of(model_mask[target] | model_fold[target]) < lanes_of(source_stay)) begin
+          fail($sformatf(
+               "fold into slot %0d of %0d lanes from a slot of %0d",
+               target,
+               lanes_of(
+                   model_mask[target] | model_fold[target]
+               ),
+               lanes_of(
+                   source_stay
+               )
+               ));
+        end
+        if (model_state[target] == MODEL_FLIGHT) fold_in_flight++;
+      end
+
+      // Check a pick: its lanes, its entries, the slot's state and the fullest-first rule
+      if (pick) begin
+        automatic logic [NUM_LANES-1:0] again_lanes;
+        automatic logic [NUM_LANES-1:0] fresh_lanes;
+        again_lanes  = dut.pick_valid & dut.pick_again;
+        fresh_lanes  = dut.pick_valid & ~dut.pick_again;
+        pend_at_pick = model_fold[ps];
+        if (again) begin
+          if (!(s5 && s5s == ps && model_state[ps] == MODEL_FLIGHT)) begin
+            fail($sformatf("slot %0d picked again outside its write-back", ps));
+          end
+          if (again_lanes != model_mask[ps] || fresh_lanes != model_fold[ps]) begin
+            fail($sformatf(
+                 "slot %0d picked again with lanes %h and %h, model %h and %h",
+                 ps,
+                 again_lanes,
+                 fresh_lanes,
+                 model_mask[ps],
+                 model_fold[ps]
+                 ));
+          end
+        end else begin
+          if (model_state[ps] != MODEL_READY)
+            fail($sformatf("slot %0d picked while not ready", ps));
+          if (again_lanes != '0 || fresh_lanes != (model_mask[ps] | model_fold[ps])) begin
+            fail($sformatf(
+                 "slot %0d picked with lanes %h, model %h",
+                 ps,
+                 dut.pick_valid,
+                 model_mask[ps] | model_fold[ps]
+                 ));
+          end
+          if (!dut.u_sched.oldest_pick) begin
+            for (int s = 0; s < NUM_WARP_SLOTS; s++) begin
+              if (model_state[s] == MODEL_READY && s != ps) begin
+                automatic int other = lanes_of(model_mask[s] | model_fold[s]);
+                automatic int mine = lanes_of(model_mask[ps] | model_fold[ps]);
+                if (other > mine) begin
+                  fail($sformatf(
+                       "slot %0d of %0d lanes picked before slot %0d of %0d", ps, mine, s, other));
+                end
+              end
+            end
+          end
+        end
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (dut.pick_valid[l] && int'(dut.pick_entry[l]) != model_entry[ps][l]) begin
+            fail($sformatf(
+                 "slot %0d lane %0d picked entry %0d, model %0d",
+                 ps,
+                 l,
+                 dut.pick_entry[l],
+                 model_entry[ps][l]
+                 ));
+          end
+        end
+        begin
+          automatic int ready_lanes_min = NUM_LANES + 1;
+          for (int s = 0; s < NUM_WARP_SLOTS; s++) begin
+            if (model_state[s] == MODEL_READY && s != ps && lanes_of(
+                    model_mask[s] | model_fold[s]
+                ) < lanes_of(
+                    model_mask[ps] | model_fold[ps]
+                )) begin
+              ready_lanes_min = 0;
+            end
+          end
+          if (!again && !dut.u_sched.oldest_pick && ready_lanes_min == 0) fullest_mattered++;
+        end
+      end
+
+      // Check the cap at a write-back
+      if (s5) begin
+        automatic int stayed = lanes_of(dut.stay);
+        automatic bit others_wait = 0;
+        foreach (model_state[s]) if (model_state[s] == MODEL_READY) others_wait = 1;
+        if (model_issues[s5s] >= ISSUE_CAP && !sw) begin
+          fail($sformatf("slot %0d kept after %0d issues", s5s, model_issues[s5s]));
+        end
+        if (sw && model_fold[s5s] != '0)
+          fail($sformatf("slot %0d switched out with folded threads", s5s));
+        // Count a capped switch-out of a slot that would otherwise have issued again
+        if (sw && model_issues[s5s] >= ISSUE_CAP && stayed > 0
+            && (stayed >= threshold || !others_wait)) begin
+          capped_outs++;
+          if (model_got_fold[s5s]) capped_fold_outs++;
+        end
+      end
+
+      // Check the wait of every ready slot
+      for (int s = 0; s < NUM_WARP_SLOTS; s++) begin
+        if (model_state[s] == MODEL_READY && !(pick && ps == s)) begin
+          model_wait[s]++;
+          if (model_wait[s] > max_slot_wait) max_slot_wait = model_wait[s];
+          if (model_wait[s] == oldest + SLOT_WAIT_MARGIN + 1) begin
+            fail($sformatf("slot %0d ready for more than %0d cycles", s, oldest + SLOT_WAIT_MARGIN
+                 ));
+          end
+        end else begin
+          model_wait[s] = 0;
+        end
+        if (model_state[s] != MODEL_EMPTY) occupied++;
+      end
+      if (cycle >= measure_from && cycle < measure_to) occupied_sum += occupied;
+
+      // Update the model: fold entries, formation, pick, write-back, then the fold itself
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (fold[l]) model_entry[target][l] = model_entry[source_slot][l];
+      end
+      if (dut.u_sched.form_go) begin
+        automatic int fs = int'(dut.u_sched.form_slot);
+        if (model_state[fs] != MODEL_EMPTY) fail($sformatf("warp formed in slot %0d in use", fs));
+        model_state[fs] = MODEL_READY;
+        model_mask[fs] = dut.pop;
+        model_fold[fs] = '0;
+        model_issues[fs] = 0;
+        model_got_fold[fs] = 0;
+        for (int l = 0; l < NUM_LANES; l++) model_entry[fs][l] = int'(dut.ready_entry[l]);
+      end
+      if (pick) begin
+        model_state[ps] = MODEL_FLIGHT;
+        model_mask[ps] |= model_fold[ps];
+        model_fold[ps] = '0;
+        if (!(again && sw)) model_issues[ps]++;
+        if (model_issues[ps] > ISSUE_CAP)
+          fail($sformatf("slot %0d issued %0d times", ps, model_issues[ps]));
+      end
+      source_valid = 0;
+      if (s5) begin
+        if (sw) begin
+          model_state[s5s] = MODEL_EMPTY;
+          model_mask[s5s] = '0;
+          source_valid = 1;
+          source_slot = s5s;
+          source_stay = dut.stay;
+        end else begin
+          model_state[s5s] = (pick && again) ? MODEL_FLIGHT : MODEL_READY;
+          model_mask[s5s]  = dut.stay | ((pick && again) ? pend_at_pick : '0);
+        end
+      end
+      if (fold != '0) begin
+        model_fold[target] |= fold;
+        model_got_fold[target] = 1;
+      end
+
+      // Time the steps of each thread
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (dut.create_fire[l]) thread_step_last[l][int'(dut.free_entry[l])] = -1;
+        if (dut.issue_valid[l]) begin
+          automatic int e = int'(dut.issue[l].entry);
+          if (thread_step_last[l][e] >= 0 && cycle >= measure_from && cycle < measure_to) begin
+            thread_gap_sum += cycle - thread_step_last[l][e];
+            thread_gap_count++;
+          end
+          thread_step_last[l][e] = cycle;
+        end
+      end
+    end
+  end
+
   // Hot-row checks: the address stage flags exactly the steps on a hot state of their group
   bit     pred_valid   [NUM_LANES];
   bit     pred_hot     [NUM_LANES];
@@ -1390,6 +1648,20 @@ module tb_cluster;
                real'(issue_cycles) / real'(active_cycles), again_picks, again_cancels);
     end
     $display("tb_cluster: max ready wait %0d cycles", max_ready_wait);
+    if (active_cycles > 0) begin
+      $display(
+          "tb_cluster: %0.2f lanes per issue, %0.2f slots occupied, %0.2f cycles between steps of a thread",
+          issue_cycles > 0 ? real'(issue_lanes_sum) / real'(issue_cycles) : 0.0,
+          real'(occupied_sum) / real'(active_cycles),
+          thread_gap_count > 0 ? real'(thread_gap_sum) / real'(thread_gap_count) : 0.0);
+    end
+    $display(
+        "tb_cluster: %0d folds of %0.2f lanes, %0d into a slot in flight, longest slot wait %0d cycles",
+        fold_events, fold_events > 0 ? real'(fold_lanes_sum) / real'(fold_events) : 0.0,
+        fold_in_flight, max_slot_wait);
+    if ($test$plusargs("expect_starved") && max_slot_wait <= oldest) begin
+      fail($sformatf("no ready slot waited past the bound of %0d cycles", oldest));
+    end
     $display("tb_cluster: hot-row steps %0d issued, %0d served, %0.3f of useful steps measured",
              hot_issued, hot_served_all, useful_sum > 0 ? real'(hot_served_sum) / real'(useful_sum) : 0.0);
     if (reset_release_cycle > 0) begin
@@ -1411,6 +1683,11 @@ module tb_cluster;
     expect_cover("same_warp", full_same_warps);
     expect_cover("all_parked", full_parked_warps);
     expect_cover("fetch", fetch_sum);
+    expect_cover("fold", fold_events);
+    expect_cover("fold_in_flight", fold_in_flight);
+    expect_cover("fullest", fullest_mattered);
+    expect_cover("capped", capped_outs);
+    expect_cover("capped_fold", capped_fold_outs);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
