@@ -133,9 +133,16 @@ Every thread entry keeps its own 16-byte window, the next bytes of its segment f
 Warp slots
 ----------
 
-A warp slot holds at most one thread per lane. It is formed by popping the head of every lane's ready FIFO, which moves no data because the state vector and window stay in the lane. The slot then issues until it is switched out, either when its active count falls below the threshold in WARP_CTRL or when no lane is left. A lane leaves the warp when its thread loses a bank conflict, misses, finishes or uses up its window. The remaining threads of a switched slot go to the tail of their ready FIFOs at their current offsets, and the slot is formed again. Losers leave on most issues, so the default threshold is high and slots re-form often, which keeps warps close to 32 lanes.
+A warp slot holds at most one thread per lane. It is formed by popping the head of every lane's ready FIFO, which moves no data because the state vector and window stay in the lane. The slot then issues until it is switched out. A lane leaves the warp when its thread loses a bank conflict, misses, finishes or uses up its window. A slot is switched out at the write-back of a step when no lane stays, when that step was its 16th issue since it was formed, or when fewer lanes stay than the threshold in WARP_CTRL while another slot waits to issue. A thin slot with no other slot waiting issues again instead, because switching it out would leave the issue cycle empty. Losers leave on most issues, so the default threshold is high and slots re-form often, which keeps warps close to 32 lanes.
 
-The scheduler issues one slot a cycle, round-robin among the slots that may issue. A slot cannot issue again until its previous step has been written back. Once any slot has waited longer than the oldest-first bound in WARP_CTRL, the scheduler takes the oldest ready slot instead. No ready thread waits more than 4,096 cycles for issue.
+A thread steps once per rotation of the slots, so its pace is set by the number of slots in rotation once that number is above the six stages of the loop. The scheduler therefore packs the ready threads into as few slots as they fill:
+
+* A warp of at least the threshold may be formed in any empty slot. A thinner warp is formed only while fewer than six slots are in use, not counting a slot whose 16th issue is in flight, or once a lane has had a ready thread for longer than the oldest-first bound without a formation. A warp is therefore ready when the capped slot switches out.
+* When a slot switches out, each of its remaining threads whose lane is free in the fullest other slot moves into that slot (a fold). The target must hold at least as many threads as the switched slot kept, must not be in write-back, and must have at least two issues left. The other threads go to the tail of their ready FIFOs at their current offsets.
+* A folded thread is issued with the target's next step, after the target's step in flight has been written back. Until then the target is not switched out for its lane count. Folded threads do not restart the target's count of 16 issues.
+* The scheduler issues one slot a cycle, the ready slot with the most threads, lower slot number first on a tie. A slot cannot issue again until its previous step has been written back, and the slot in write-back issues again in that same cycle when no other slot waits.
+
+Once any ready slot has waited longer than the oldest-first bound in WARP_CTRL, the scheduler takes the slot holding the thread that has waited longest instead. A slot's wait counts the cycles it is ready without issuing, and the cycles its folded threads wait for the target's write-back. A ready slot therefore issues within the bound plus 24 cycles (three for each slot), and no ready thread waits more than 4,096 cycles for issue at the reset bound.
 
 The step loop
 -------------
