@@ -118,7 +118,8 @@ module txd_ctrl_regs
         d.area = AREA_COUNTER;
       end
     end else if (addr[AW-1:GROUP_REGION_W] == REG_GROUP_BASE[AW-1:GROUP_REGION_W]) begin
-      d.area = AREA_GROUP;
+      // Words past HOT_STATE in each 64-byte descriptor block stay unmapped
+      if (32'(d.field) <= GD_HOT_STATE) d.area = AREA_GROUP;
       d.slot = addr[GROUP_SLOT_LSB];
     end else if (addr[AW-1:PROFILE_REGION_W] == REG_PROFILE_BASE[AW-1:PROFILE_REGION_W]) begin
       d.area = AREA_PROFILE;
