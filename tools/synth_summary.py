@@ -363,6 +363,8 @@ def main():
     lines.append("unit's inputs to its flops or from the flops outside to those inputs, Out the same for")
     lines.append("its outputs. Whole is the worst path through any bit of the border, from flop to flop")
     lines.append("over the whole netlist, timed before buffering with ideal clocks and wires by fan-out.")
+    lines.append("Whole overstates a miss on a net of large fan-out, which the estimate and layout buffer,")
+    lines.append("so a negative Whole is a path to read, and the estimate is the figure to meet.")
     lines.append("")
     lines.append(f"  {'Unit':<20} {'Side':<4} {'Bits':>7} {'Untimed':>8} {'Whole':>9} {'Estimate':>9} {'Levels':>6}  Estimated path")
     for unit in units:
