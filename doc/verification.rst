@@ -42,7 +42,7 @@ A test passes when the simulator exits with 0 and the test prints ``TEST PASSED`
 
 ``make ci`` runs every target marked for CI above. It makes the test cases first, and then starts lint, elaboration, ``make formal-ci``, the tests and ``make coverage-ci`` side by side, with the coverage runs three at a time. The mutants of ``make mutants-ci`` follow the tests and take each test's result without a fault from that run instead of simulating it again. ``dv/run_tests.py`` starts the longest test of every build first, so that the other tests of the build reuse its image, and then the others longest first. It takes the order from the CPU times in ``dv/test_times.tsv``, and a test without a time there starts first. It writes the CPU time of every test it runs to ``build/test/times.tsv``, which is copied to ``dv/test_times.tsv`` after a whole run of ``make test``. Until that file is committed, the tests start in the order of their lists. ``.ci/run`` checks the tools, calls ``make ci`` and ends with the closing line of every part and the run's wall and CPU time.
 
-``.ci/run`` was last timed from a fresh clone with an empty ``HOME`` on the shared 8-core machine, with a load average of 40 to 60 from other jobs, and it was stopped before the coverage runs had finished. In that run the 13 runs of ``make formal-ci`` passed, the longest with 49 seconds of CPU (``txd_mshr.prove``, 536 seconds of wall time). ``make test`` ran its 214 tests in 1,944 seconds with 5,202 seconds of CPU (210 passed, 0 failed and the 4 listed tests failed as listed), the longest being ``la_progress`` with 222 seconds of CPU. ``make mutants-ci`` then took every test result without a fault from that run. On an idle machine the tests would need at least 650 seconds on 8 cores, their CPU time divided by 8. Scheduled from ``dv/test_times.tsv``, longest first, they fill the 8 cores to within a second of that bound, against 779 seconds in the order of their lists, by a count of the recorded times that leaves out compile waits. The time of a whole CI run on an idle machine was not measured.
+``.ci/run`` was last timed from a fresh clone with an empty ``HOME`` on the shared 8-core machine, with a load average of 40 to 60 from other jobs, and it was stopped before the coverage runs had finished. In that run the 13 runs of ``make formal-ci`` passed, the longest with 49 seconds of CPU (``txd_mshr.prove``, 536 seconds of wall time). ``make test`` ran its 214 tests in 1,944 seconds with 5,202 seconds of CPU (210 passed, 0 failed and the 4 listed tests failed as listed), the longest being ``la_progress`` with 222 seconds of CPU. ``make mutants-ci`` then took every test result without a fault from that run, and before the run was stopped 23 rows were killed, 3 proved equivalent and 2 waived, with the proofs of M10 and M30 still running. On an idle machine the tests would need at least 650 seconds on 8 cores, their CPU time divided by 8. Scheduled from ``dv/test_times.tsv``, longest first, they fill the 8 cores to within a second of that bound, against 779 seconds in the order of their lists, by a count of the recorded times that leaves out compile waits. The time of a whole CI run on an idle machine was not measured.
 
 Top-level testbench
 -------------------
