@@ -60,9 +60,9 @@ class txd_axi_host extends txd_axi_dram;
     read_ids[1] = 1'b1;
     write_ids[2] = 1'b1;
     read_limit[0] = 8;
-    read_limit[1] = 64;
+    read_limit[1] = 128;
     read_beat_limit[0] = 32;
-    read_beat_limit[1] = 128;
+    read_beat_limit[1] = 256;
   endfunction
 
   virtual function void clear();
