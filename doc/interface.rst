@@ -782,13 +782,13 @@ The DMA master uses three IDs. Every burst is INCR with 64-byte beats and never 
    * - 1 (read)
      - Payload
      - 1 to 4 beats
-     - 64 bursts and 128 beats
+     - 128 bursts and 256 beats
    * - 2 (write)
      - Completion records
      - 1 beat with one record, WSTRB selects its 32 bytes
      - 16 writes
 
-Reads with one ID return in order, as AXI4 requires, and beats of ID 0 and ID 1 may interleave. The block keeps RREADY and BREADY high once the packet input has opened, so it never stalls a response. The DMA port must be reset together with the block, as the DRAM port. In reset and until the first COMMIT has completed, the DMA master issues nothing and keeps RREADY and BREADY low. The registers of the rings are open as soon as the block is ready, so you can set the rings up before the first COMMIT.
+Reads with one ID return in order, as AXI4 requires, and beats of ID 0 and ID 1 may interleave. With 256 payload beats in flight, the payload reads can keep the stream into the core at its peak of 64 bytes a cycle for payloads of several lines and host read latencies up to about 250 cycles. The block keeps RREADY and BREADY high once the packet input has opened, so it never stalls a response. The DMA port must be reset together with the block, as the DRAM port. In reset and until the first COMMIT has completed, the DMA master issues nothing and keeps RREADY and BREADY low. The registers of the rings are open as soon as the block is ready, so you can set the rings up before the first COMMIT.
 
 Submission ring
 ~~~~~~~~~~~~~~~

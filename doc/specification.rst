@@ -307,6 +307,8 @@ Budgets
      - 64 bytes per cycle peak each, 31.25 bytes per cycle at 100 Gb/s
    * - DRAM reads
      - 128 reads of 64 bytes over 200 cycles, at most 41 bytes per cycle
+   * - Lookaside payload reads
+     - 256 beats of 64 bytes over 200 cycles of host latency, at most 82 bytes per cycle
    * - Payload residence
      - 2,048 pages. At a mean segment of 782 bytes (3.55 pages) Little's law allows the slower group at most 14.9 cycles per byte from arrival to release, so the step loop's share must stay near 10
    * - Window fetch

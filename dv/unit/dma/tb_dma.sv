@@ -162,6 +162,7 @@ module tb_dma;
   int pay_bursts_out;
   int desc_bursts_out;
   int pay_beats_out;
+  int pay_beats_peak;
   bit r_taken;
   int reset_cycles;
   int r_from;
@@ -410,6 +411,8 @@ module tb_dma;
       pay_bursts_out++;
       pay_beats_out += r.beats;
       if (pay_bursts_out > PAYLOAD_BURSTS) fail("too many payload reads outstanding");
+      if (pay_beats_out > STAGE_BEATS) fail("too many payload beats outstanding");
+      if (pay_beats_out > pay_beats_peak) pay_beats_peak = pay_beats_out;
       last_pay_ar = cycle;
       pay_rd_q.push_back(r);
     end else begin
@@ -627,6 +630,7 @@ module tb_dma;
     pay_bursts_out = 0;
     desc_bursts_out = 0;
     pay_beats_out = 0;
+    pay_beats_peak = 0;
     stopped_seen = 0;
     resume_pending = 0;
     report_last = 0;
@@ -677,7 +681,8 @@ module tb_dma;
     cycle0 = cycle;
     run(20000);
     rate = real'(bytes_done - bytes0) / real'(cycle - cycle0);
-    $display("[%0d] payload rate %0.2f bytes per cycle (target 31.25)", cycle, rate);
+    $display("[%0d] payload rate %0.2f bytes per cycle (target 31.25), at most %0d beats in flight",
+             cycle, rate, pay_beats_peak);
     if (rate < 31.25) fail($sformatf("payload rate %0.2f bytes per cycle below 31.25", rate));
     drain("rate");
   endtask
