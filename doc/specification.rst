@@ -167,6 +167,8 @@ The loop from reading a thread's state to writing its next state back takes exac
    * - S5
      - Write-back of the next state, offset and flags, accept records and completion
 
+The S4 result leaves the transition pipeline without a register, and each lane's write-back registers it at the start of S5. The flop that feeds the wide decode of the write-back is then placed beside it, not across the pipeline's border.
+
 Class lookup does not depend on the state, so each lane chooses the byte from its window and reads the class RAM row of that byte in S0, and the group's six bits are selected from the row in S1. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one 96-bit row per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
 
 Each lane keeps its 32 thread entries in register-file macros with one read and one write port. The window, the fields written at creation, the table fields and two banks of step fields are all read at the pick, by one address, and each has a single writer. A hit and a wake can write two different entries of one lane in the same cycle, so the step fields have a bank for each, and two bits per entry name the bank that holds the newer word. A lane picked again in its own write-back cycle reads its entry before that write lands, so S0 takes the write-back word from a register instead. The table fields are registered in S1, so that the address stage starts from flops. Two arrays stay in flops. The page numbers and fetch offset of each entry are read for the fetch candidate and rewritten when a window lands, in one cycle. The operands kept for a parked step's wake are read as its waiter enters the wake register and used in the next cycle, where a macro's clock-to-output time would leave too little of that cycle.

@@ -96,6 +96,8 @@ module txd_cluster
   logic    [   NUM_LANES-1:0] issue_window_last;
   logic    [STATE_BITS_W-1:0] issue_state_bits  [NUM_LANES];
 
+  logic    [   NUM_LANES-1:0] s4_result_valid;
+  result_t                    s4_result         [NUM_LANES];
   logic    [   NUM_LANES-1:0] result_valid;
   result_t                    result            [NUM_LANES];
   logic    [   NUM_LANES-1:0] wake_valid;
@@ -295,8 +297,10 @@ module txd_cluster
         .i_issue_last_byte  (issue_last_byte[l]),
         .i_issue_window_last(issue_window_last[l]),
         .i_issue_state_bits (issue_state_bits[l]),
-        .i_result_valid     (result_valid[l]),
-        .i_result           (result[l]),
+        .i_result_valid     (s4_result_valid[l]),
+        .i_result           (s4_result[l]),
+        .o_result_valid     (result_valid[l]),
+        .o_result           (result[l]),
         .i_s5_svec          (s5_svec[l]),
         .o_stay             (stay[l]),
         .i_switch_out       (switch_out),
@@ -411,8 +415,8 @@ module txd_cluster
       .o_hot_addr      (hot_req_addr),
       .i_hot_served    (hot_served),
       .i_hot_word      (hot_word),
-      .o_result_valid  (result_valid),
-      .o_result        (result),
+      .o_result_valid  (s4_result_valid),
+      .o_result        (s4_result),
       .o_wake_valid    (wake_valid),
       .i_wake_ready    (wake_ready),
       .o_wake          (wake),

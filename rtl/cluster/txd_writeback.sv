@@ -15,6 +15,8 @@ module txd_writeback
 
     input  logic    i_result_valid,
     input  result_t i_result,
+    output logic    o_result_valid,
+    output result_t o_result,
     input  svec_t   i_s5_svec,
     output logic    o_stay,
     input  logic    i_switch_out,
@@ -92,6 +94,27 @@ module txd_writeback
     return |(next_state & ~low_mask);
   endfunction
 
+  // Register the step result
+  // The transition pipeline sends it a cycle early, so this flop, and not the
+  // pipeline's, drives the decode below.
+  logic    result_valid_r;
+  result_t result_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r <= 1'b0;
+    end else begin
+      result_valid_r <= i_result_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    result_r <= i_result;
+  end
+
+  assign o_result_valid = result_valid_r;
+  assign o_result = result_r;
+
   // Decode the step result
   /* verilator lint_off UNUSEDSIGNAL */
   trans_t s5_trans;
@@ -109,10 +132,10 @@ module txd_writeback
   logic   s5_last_window;
   entry_t s5_entry;
 
-  assign s5_entry = i_result.entry;
-  assign s5_trans = trans_t'(i_result.word);
-  assign s5_hit = i_result_valid && (i_result.outcome == STEP_HIT);
-  assign s5_terr = i_result.class_err || table_error(s5_trans.next_state, state_bits_d_r[DELAY-1]);
+  assign s5_entry = result_r.entry;
+  assign s5_trans = trans_t'(result_r.word);
+  assign s5_hit = result_valid_r && (result_r.outcome == STEP_HIT);
+  assign s5_terr = result_r.class_err || table_error(s5_trans.next_state, state_bits_d_r[DELAY-1]);
   assign s5_done = last_byte_d_r[DELAY-1] || s5_terr;
   assign s5_last_window = window_last_d_r[DELAY-1];
   assign s5_need_rec = (s5_trans.accept && !s5_terr) || s5_done;
@@ -123,13 +146,13 @@ module txd_writeback
   assign s5_credit_ok   = !s5_need_rec
       || ((s5_use_reserve || s5_use_shared) && (i_queue_free >= 3'd2));
   assign s5_taken = s5_hit && s5_credit_ok;
-  assign s5_lost = i_result_valid && ((i_result.outcome == STEP_LOST) || (s5_hit && !s5_credit_ok));
+  assign s5_lost = result_valid_r && ((result_r.outcome == STEP_LOST) || (s5_hit && !s5_credit_ok));
 
   assign o_stay = s5_taken && !s5_done && !s5_last_window;
-  assign o_s5_valid = i_result_valid;
+  assign o_s5_valid = result_valid_r;
   assign o_s5_we = s5_taken;
   assign o_s5_to_ready = s5_lost;
-  assign o_s5_to_parked = i_result_valid && (i_result.outcome == STEP_PARKED);
+  assign o_s5_to_parked = result_valid_r && (result_r.outcome == STEP_PARKED);
   assign o_s5_to_fetch = s5_taken && !s5_done && s5_last_window;
   assign o_s5_to_ending = s5_taken && s5_done;
   assign o_s5_push = s5_taken && s5_need_rec;
@@ -228,9 +251,17 @@ module txd_writeback
   end
 
 `ifndef SYNTHESIS
+  a_early_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_result_valid == valid_d_r[DELAY-2])
+  else $error("txd_writeback: early result count differs from issue count");
   a_one_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_result_valid == valid_d_r[DELAY-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid_r == valid_d_r[DELAY-1])
   else $error("txd_writeback: result count differs from issue count");
+  a_result_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid_r |-> result_r === $past(
+      i_result
+  ))
+  else $error("txd_writeback: registered result differs from the one sent");
   a_wake_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wake_valid && !o_wake_ready |=> i_wake_valid && $stable(
@@ -242,7 +273,7 @@ module txd_writeback
       (3'(o_s5_push) + 3'(o_wake_push)) <= i_queue_free)
   else $error("txd_writeback: record pushed into a full queue");
   a_stay_no_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_result_valid |-> !o_stay)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !result_valid_r |-> !o_stay)
   else $error("txd_writeback: lane stays without a result");
 `endif
 

@@ -83,8 +83,6 @@ module txd_xpipe
   logic          [ L1_MSHR_W-1:0] s4_park_id      [NUM_LANES];
   logic          [WORD_SEL_W-1:0] s4_park_word    [NUM_LANES];
 
-  logic          [ NUM_LANES-1:0] result_valid_r;
-  result_t                        result_r        [NUM_LANES];
   logic          [    STAT_W-1:0] losers_r;
   logic          [    STAT_W-1:0] misses_r;
 
@@ -230,22 +228,23 @@ module txd_xpipe
     end
   end
 
-  // Register results and counts
+  // Register the counts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      result_valid_r <= '0;
       losers_r <= '0;
       misses_r <= '0;
     end else begin
-      result_valid_r <= s4_valid_r;
       losers_r <= STAT_W'($countones(s4_lost));
       misses_r <= STAT_W'($countones(s4_park));
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // Send the results to the write-back
+  // They leave unregistered, and each lane's write-back registers its own.
+  // The flop that drives the wide result decode is then placed beside it.
+  always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      result_r[l] <= '{
+      o_result[l] = '{
           entry: s4_entry_r[l],
           outcome: s4_outcome[l],
           class_err: s4_class_err_r[l],
@@ -254,8 +253,7 @@ module txd_xpipe
     end
   end
 
-  assign o_result_valid = result_valid_r;
-  assign o_result = result_r;
+  assign o_result_valid = s4_valid_r;
   assign o_stat_losers = losers_r;
   assign o_stat_misses = misses_r;
   assign o_stat_mshr_full = mshr_full;
@@ -295,7 +293,7 @@ module txd_xpipe
   );
 
 `ifndef SYNTHESIS
-  // Every issued lane gets its result after the fixed latency
+  // Every issued lane gets its result one cycle before its write-back
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_check
     entry_t issue_entry;
     entry_t result_entry;
@@ -305,16 +303,16 @@ module txd_xpipe
 
     a_result_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_issue_valid[l] |-> ##XPIPE_LATENCY o_result_valid[l]
+        i_issue_valid[l] |-> ##(XPIPE_LATENCY - 1) o_result_valid[l]
                           && result_entry == $past(
-        issue_entry, XPIPE_LATENCY
+        issue_entry, XPIPE_LATENCY - 1
     ))
     else
       $error("txd_xpipe: cluster %0d lane %0d result missing or for another entry", CLUSTER_ID, l);
 
     a_no_spurious_result :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result_valid[l] |-> $past(
-        i_issue_valid[l], XPIPE_LATENCY
+        i_issue_valid[l], XPIPE_LATENCY - 1
     ))
     else $error("txd_xpipe: lane %0d result without an issue", l);
 
