@@ -142,6 +142,19 @@ module txd_mshr_props
   assign resp_id   = L1_MSHR_W'(i_l2_resp.tag);
   assign wake_take = o_wake_valid & i_wake_ready;
 
+  // Register the results as each lane's write-back does
+  logic    [NUM_LANES-1:0] result_valid_r;
+  result_t                 result_r       [NUM_LANES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r <= '0;
+    end else begin
+      result_valid_r <= o_result_valid;
+    end
+    result_r <= o_result;
+  end
+
   // Track the front: entries in flight or parked
   logic [LANE_THREADS-1:0] busy_r  [NUM_LANES];
   logic [LANE_THREADS-1:0] slot_r  [NUM_LANES];
@@ -155,8 +168,8 @@ module txd_mshr_props
       end
     end else begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (o_result_valid[l] && o_result[l].outcome != STEP_PARKED) begin
-          busy_r[l][o_result[l].entry] <= 1'b0;
+        if (result_valid_r[l] && result_r[l].outcome != STEP_PARKED) begin
+          busy_r[l][result_r[l].entry] <= 1'b0;
         end
         if (wake_take[l]) begin
           busy_r[l][o_wake[l].entry]   <= 1'b0;
@@ -279,17 +292,17 @@ module txd_mshr_props
     for (int l = 0; l < NUM_LANES; l++) begin
       logic   [3:0] stage_valid;
       entry_t       stage_entry [4];
-      stage_valid = {o_result_valid[l], s4_valid[l], s3_valid[l], s2_valid[l]};
+      stage_valid = {result_valid_r[l], s4_valid[l], s3_valid[l], s2_valid[l]};
       stage_entry[0] = s2_entry[l];
       stage_entry[1] = s3_entry[l];
       stage_entry[2] = s4_entry[l];
-      stage_entry[3] = o_result[l].entry;
+      stage_entry[3] = result_r[l].entry;
       flight_ok[l] = 1'b1;
       for (int k = 0; k < 4; k++) begin
         if (stage_valid[k]) begin
           if (!busy_r[l][stage_entry[k]]) flight_ok[l] = 1'b0;
           if (k < 3 && waiter_r[l][stage_entry[k]]) flight_ok[l] = 1'b0;
-          if (k == 3 && waiter_r[l][stage_entry[k]] != (o_result[l].outcome == STEP_PARKED)) begin
+          if (k == 3 && waiter_r[l][stage_entry[k]] != (result_r[l].outcome == STEP_PARKED)) begin
             flight_ok[l] = 1'b0;
           end
           for (int j = k + 1; j < 4; j++) begin
@@ -510,8 +523,8 @@ module txd_mshr_props
         || (track_in_wake && lane_wake[watch_lane_r].word == watch_word
             && lane_wake[watch_lane_r].err == watch_err_r && track_filled_r);
     track_result_ok = !(track_r == TRACK_FLIGHT && track_age_r == 3'(XPIPE_LATENCY - 1))
-        || (o_result_valid[watch_lane_r] && o_result[watch_lane_r].entry == track_entry_r
-            && (o_result[watch_lane_r].outcome == STEP_PARKED) == track_parked_r);
+        || (result_valid_r[watch_lane_r] && result_r[watch_lane_r].entry == track_entry_r
+            && (result_r[watch_lane_r].outcome == STEP_PARKED) == track_parked_r);
     track_park_ok = !track_park || s4_entry[watch_lane_r] == track_entry_r;
     if (track_r == TRACK_FLIGHT) begin
       case (track_age_r)

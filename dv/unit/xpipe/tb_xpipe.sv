@@ -24,6 +24,8 @@ module tb_xpipe;
   logic                 rst_n;
   logic     [LANES-1:0] issue_valid;
   issue_t               issue          [LANES];
+  logic     [LANES-1:0] early_valid;
+  result_t              early          [LANES];
   logic     [LANES-1:0] result_valid;
   result_t              result         [LANES];
   logic     [LANES-1:0] wake_valid;
@@ -66,8 +68,8 @@ module tb_xpipe;
       .o_hot_addr      (hot_addr),
       .i_hot_served    ('0),
       .i_hot_word      (hot_word),
-      .o_result_valid  (result_valid),
-      .o_result        (result),
+      .o_result_valid  (early_valid),
+      .o_result        (early),
       .o_wake_valid    (wake_valid),
       .i_wake_ready    (wake_ready),
       .o_wake          (wake),
@@ -83,6 +85,16 @@ module tb_xpipe;
       .o_stat_misses   (stat_misses),
       .o_stat_mshr_full(stat_mshr_full)
   );
+
+  // Register the results as the lane write-back does
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_valid <= '0;
+    end else begin
+      result_valid <= early_valid;
+    end
+    result <= early;
+  end
 
   // Settings
   string                mode;
