@@ -59,6 +59,8 @@ module txd_fcm
   logic [SWEEP_ROW_W-1:0] sweep_row_r;
   logic open;
   logic cache_start_ready;
+  logic drained_valid_r;
+  ctx_idx_t drained_r;
 
   // Cache to start stages
   logic hit_valid;
@@ -124,6 +126,24 @@ module txd_fcm
     end
   end
 
+  // Register the drained segments before their counts are read
+  // The match unit derives a drain from the egress's ready in the same cycle,
+  // so the flop breaks that path before the RAM read enable and address. A
+  // drain needs a started segment, and none starts before the sweep is over.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drained_valid_r <= 1'b0;
+    end else begin
+      drained_valid_r <= i_seg_drained_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_seg_drained_valid) begin
+      drained_r <= i_seg_drained;
+    end
+  end
+
   assign o_init_done = init_done_r;
   assign open = init_done_r && i_input_open;
   assign o_start_ready = open && cache_start_ready;
@@ -149,8 +169,8 @@ module txd_fcm
       .i_save_state       (save_state),
       .i_close_idx        (close_idx),
       .i_idle_valid       (idle_valid),
-      .i_seg_drained_valid(i_seg_drained_valid),
-      .i_seg_drained      (i_seg_drained),
+      .i_seg_drained_valid(drained_valid_r),
+      .i_seg_drained      (drained_r),
       .o_ctx_rd_valid     (o_ctx_rd_valid),
       .i_ctx_rd_ready     (i_ctx_rd_ready),
       .o_ctx_rd           (o_ctx_rd),
@@ -273,6 +293,9 @@ module txd_fcm
   assign o_stat_rebind = stat_rebind_r;
 
 `ifndef SYNTHESIS
+  a_drain_after_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seg_drained_valid |-> init_done_r)
+  else $error("txd_fcm: segment drained before the sweep ended");
   a_start_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start_valid && !o_start_ready |=> i_start_valid && $stable(
