@@ -167,6 +167,8 @@ The loop from reading a thread's state to writing its next state back takes exac
    * - S5
      - Write-back of the next state, offset and flags, accept records and completion
 
+The S4 result leaves the transition pipeline without a register, and each lane's write-back registers it at the start of S5. The flop that feeds the wide decode of the write-back is then placed beside it, not across the pipeline's border.
+
 Class lookup does not depend on the state, so each lane chooses the byte from its window and reads the class RAM row of that byte in S0, and the group's six bits are selected from the row in S1. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one 96-bit row per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
 
 Each lane keeps its 32 thread entries in register-file macros with one read and one write port. The window, the fields written at creation, the table fields and two banks of step fields are all read at the pick, by one address, and each has a single writer. A hit and a wake can write two different entries of one lane in the same cycle, so the step fields have a bank for each, and two bits per entry name the bank that holds the newer word. A lane picked again in its own write-back cycle reads its entry before that write lands, so S0 takes the write-back word from a register instead. The table fields are registered in S1, so that the address stage starts from flops. Two arrays stay in flops. The page numbers and fetch offset of each entry are read for the fetch candidate and rewritten when a window lands, in one cycle. The operands kept for a parked step's wake are read as its waiter enters the wake register and used in the next cycle, where a macro's clock-to-output time would leave too little of that cycle.
@@ -229,7 +231,7 @@ The position reports of a cluster pass through one queue, so a thread's page rep
 
 The context cache is 4-way set-associative with LRU replacement and write-back to a DRAM array indexed by flow ID. A context is pinned while its flow is scanning, has a segment whose done token has not yet left the match unit, or has a context transfer in flight. Flows that only have pending segments are not pinned and may be evicted. The manager tracks every write-back until its response, and a fetch of a flow whose write-back is outstanding is served from the write-back buffer or waits. Context misses are handled out of order across flows. Thread completions never wait behind a start that is blocked on a context miss or on lane credits. To keep that promise, segments finished by their last completion take the finish port ahead of segments that finish unscanned once two of them are waiting.
 
-The tags and way state of a set share one RAM row, which holds for each way the tag, the resident, busy and write-error bits, a count of started segments, a scan parity and the LRU age. The lookup reads the row in the cycle it selects a request, decides hit, fetch, write-back or retry in the next cycle and writes the row a cycle later. The two rows still on their way into the RAM are forwarded, so the lookup takes one request every cycle, even when consecutive requests fall in one set. Write-back responses and the replays of filled misses pass through the same lookup, so the row has a single writer. Drained done tokens and finished segments are counted in RAMs of their own, one row per set, each updated by a read-modify-write with the previous row forwarded. The lookup reads a copy of these counts, which can lag by two cycles. A lagging count only keeps a way held a little longer. The group masks of scanning segments are kept the same way, one row per set. The start stages create up to two threads a cycle, one on each half of the clusters.
+The tags and way state of a set share one RAM row, which holds for each way the tag, the resident, busy and write-error bits, a count of started segments, a scan parity and the LRU age. The lookup reads the row in the cycle it selects a request, decides hit, fetch, write-back or retry in the next cycle and writes the row a cycle later. The two rows still on their way into the RAM are forwarded, so the lookup takes one request every cycle, even when consecutive requests fall in one set. Write-back responses and the replays of filled misses pass through the same lookup, so the row has a single writer. Drained done tokens and finished segments are counted in RAMs of their own, one row per set, each updated by a read-modify-write with the previous row forwarded. The lookup reads a copy of these counts, which can lag by two cycles, or by three for a drained token because the manager registers each drain as it arrives. A lagging count only keeps a way held a little longer. The group masks of scanning segments are kept the same way, one row per set. The start stages create up to two threads a cycle, one on each half of the clusters.
 
 A flow end marks the context invalid when its segment starts rather than when it finishes. Nothing can see the difference, because the scan holds the context until the finish.
 
