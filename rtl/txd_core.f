@@ -56,6 +56,7 @@ rtl/fcm/txd_ctx_writer.sv
 rtl/fcm/txd_ctx_cache.sv
 rtl/fcm/txd_fcm.sv
 rtl/fcm/txd_fcm_finish.sv
+rtl/fcm/txd_fcm_create.sv
 rtl/fcm/txd_fcm_start.sv
 rtl/ingress/txd_ingress.sv
 rtl/ingress/txd_ingress_pft.sv

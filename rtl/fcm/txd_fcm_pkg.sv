@@ -125,6 +125,17 @@ package txd_fcm_pkg;
     logic     holds_ctx;
   } fin_t;
 
+  // Threads to create for a segment
+  typedef struct packed {
+    seg_start_t  seg_start;
+    offset_t     len;
+    page_t       first_page;
+    page_t       second_page;
+    logic [2:0]  count;
+    group_list_t groups;
+    state_list_t states;
+  } plan_t;
+
   // Set and way of a context index
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t idx_set(input ctx_idx_t idx);

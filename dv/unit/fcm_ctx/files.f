@@ -23,6 +23,7 @@ rtl/fcm/txd_ctx_pins.sv
 rtl/fcm/txd_ctx_lookup.sv
 rtl/fcm/txd_ctx_writer.sv
 rtl/fcm/txd_ctx_cache.sv
+rtl/fcm/txd_fcm_create.sv
 rtl/fcm/txd_fcm_start.sv
 rtl/fcm/txd_fcm_finish.sv
 rtl/fcm/txd_fcm.sv
