@@ -59,6 +59,7 @@ rtl/fcm/txd_fcm_finish.sv
 rtl/fcm/txd_fcm_create.sv
 rtl/fcm/txd_fcm_start.sv
 rtl/ingress/txd_ingress.sv
+rtl/ingress/txd_ingress_pft_sets.sv
 rtl/ingress/txd_ingress_pft.sv
 rtl/ingress/txd_ingress_queue.sv
 rtl/ingress/txd_ingress_seg.sv

@@ -31,15 +31,13 @@ module txd_ingress_pft
   localparam int WAY_W = (PFT_WAYS > 1) ? $clog2(PFT_WAYS) : 1;
   localparam int BANKS = 4;
   localparam int BANK_W = $clog2(BANKS);
-  localparam int BANK_SETS = SETS / BANKS;
-  localparam int BANK_ADDR_W = SET_W - BANK_W;
   localparam int WIN_DEPTH = 4;
   localparam int WIN_PTR_W = $clog2(WIN_DEPTH) + 1;
 
   typedef logic [SET_W-1:0] set_idx_t;
   typedef logic [WAY_W-1:0] way_t;
+  typedef logic [PFT_WAYS-1:0] way_mask_t;
   typedef logic [BANK_W-1:0] bank_t;
-  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
 
   typedef struct packed {
     flow_id_t tag;
@@ -87,8 +85,6 @@ module txd_ingress_pft
     return h;
   endfunction
 
-  logic       [ PFT_WAYS-1:0] valid_r          [     SETS];
-
   // Arrival replay window
   arrival_t                   win_r            [WIN_DEPTH];
   logic       [WIN_PTR_W-1:0] win_wptr_r;
@@ -115,10 +111,7 @@ module txd_ingress_pft
   flow_id_t                   fin_flow_r;
   seg_id_t                    pop_head_r;
 
-  // Forwarding of the previous cycle's writes
-  logic       [    PATHS-1:0] set_fwd_valid_r;
-  set_idx_t                   set_fwd_idx_r    [    PATHS];
-  pft_set_t                   set_fwd_data_r   [    PATHS];
+  // Forwarding of the previous cycle's link write
   logic                       next_fwd_valid_r;
   seg_id_t                    next_fwd_addr_r;
   seg_id_t                    next_fwd_data_r;
@@ -132,7 +125,6 @@ module txd_ingress_pft
   set_idx_t                   finish_set;
   set_idx_t                   fin_set;
   bank_t                      main_bank;
-  bank_t                      fin_bank;
   logic                       same_bank;
   logic                       pair_conflict;
   logic                       finish_first_r;
@@ -148,17 +140,12 @@ module txd_ingress_pft
   sq_entry_t                  sq_head;
   logic                       sq_valid;
 
-  // Table RAM ports
-  logic       [    BANKS-1:0] bank_re;
-  bank_addr_t                 bank_raddr       [    BANKS];
-  logic       [    BANKS-1:0] bank_we;
-  bank_addr_t                 bank_waddr       [    BANKS];
-  pft_set_t                   bank_wdata       [    BANKS];
-  pft_set_t                   bank_rdata       [    BANKS];
-  set_idx_t                   path_set         [    PATHS];
+  // Table ports
+  set_idx_t   [    PATHS-1:0] path_set;
   logic       [    PATHS-1:0] path_we;
-  pft_set_t                   path_wdata       [    PATHS];
-  pft_set_t                   path_cur         [    PATHS];
+  pft_set_t   [    PATHS-1:0] path_wdata;
+  pft_set_t   [    PATHS-1:0] path_cur;
+  way_mask_t  [    PATHS-1:0] path_valid;
   seg_id_t                    next_rdata;
   logic                       next_we;
   seg_id_t                    next_waddr;
@@ -258,7 +245,6 @@ module txd_ingress_pft
   assign sel_pop = sel_main_pop || side_pop;
   assign fin_go = sel_finish || side_pop;
   assign fin_set = side_pop ? sq_head.set_idx : finish_set;
-  assign fin_bank = fin_set[BANK_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -313,51 +299,33 @@ module txd_ingress_pft
     end
   end
 
-  // Route each path to the bank of its set
+  // Set of each path's stage
   assign path_set[PATH_MAIN]   = op_set_r;
   assign path_set[PATH_FINISH] = fin_set_r;
 
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      bank_re[b] = 1'b0;
-      bank_raddr[b] = fin_set[SET_W-1:BANK_W];
-      if (fin_go && (fin_bank == bank_t'(b))) begin
-        bank_re[b] = 1'b1;
-      end
-      if (main_go && (main_bank == bank_t'(b))) begin
-        bank_re[b] = 1'b1;
-        bank_raddr[b] = main_set[SET_W-1:BANK_W];
-      end
-
-      bank_we[b] = 1'b0;
-      bank_waddr[b] = fin_set_r[SET_W-1:BANK_W];
-      bank_wdata[b] = path_wdata[PATH_FINISH];
-      if (path_we[PATH_FINISH] && (fin_set_r[BANK_W-1:0] == bank_t'(b))) begin
-        bank_we[b] = 1'b1;
-      end
-      if (path_we[PATH_MAIN] && (op_set_r[BANK_W-1:0] == bank_t'(b))) begin
-        bank_we[b] = 1'b1;
-        bank_waddr[b] = op_set_r[SET_W-1:BANK_W];
-        bank_wdata[b] = path_wdata[PATH_MAIN];
-      end
-    end
-  end
-
-  // Set tags and list pointers, banked by the low set bits
-  for (genvar b = 0; b < BANKS; b++) begin : g_set_bank
-    txd_ram_1r1w #(
-        .WIDTH($bits(pft_set_t)),
-        .DEPTH(BANK_SETS)
-    ) u_set_ram (
-        .i_clk  (i_clk),
-        .i_we   (bank_we[b]),
-        .i_waddr(bank_waddr[b]),
-        .i_wdata(bank_wdata[b]),
-        .i_re   (bank_re[b]),
-        .i_raddr(bank_raddr[b]),
-        .o_rdata(bank_rdata[b])
-    );
-  end
+  // Set words and way valid bits
+  txd_ingress_pft_sets #(
+      .SETS  (SETS),
+      .BANKS (BANKS),
+      .WAYS  (PFT_WAYS),
+      .WORD_W($bits(pft_set_t))
+  ) u_sets (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_main_re        (main_go),
+      .i_main_set       (main_set),
+      .i_finish_re      (fin_go),
+      .i_finish_set     (fin_set),
+      .i_path_set       (path_set),
+      .o_path_cur       (path_cur),
+      .o_path_valid     (path_valid),
+      .i_path_we        (path_we),
+      .i_path_wdata     (path_wdata),
+      .i_valid_set      (valid_set),
+      .i_valid_set_way  (way),
+      .i_valid_clear    (fin_clear),
+      .i_valid_clear_way(fin_way)
+  );
 
   // Pending-list links through the descriptors
   txd_ram_1r1w #(
@@ -373,24 +341,12 @@ module txd_ingress_pft
       .o_rdata(next_rdata)
   );
 
-  // Take last cycle's writes of either path over the RAM words
-  always_comb begin
-    for (int p = 0; p < PATHS; p++) begin
-      path_cur[p] = bank_rdata[path_set[p][BANK_W-1:0]];
-      for (int q = 0; q < PATHS; q++) begin
-        if (set_fwd_valid_r[q] && (set_fwd_idx_r[q] == path_set[p])) begin
-          path_cur[p] = set_fwd_data_r[q];
-        end
-      end
-    end
-  end
-
   assign cur_set = path_cur[PATH_MAIN];
   assign fin_cur_set = path_cur[PATH_FINISH];
   assign cur_next = (next_fwd_valid_r && (next_fwd_addr_r == pop_head_r)) ?
       next_fwd_data_r : next_rdata;
-  assign cur_valid = valid_r[op_set_r];
-  assign fin_valid = valid_r[fin_set_r];
+  assign cur_valid = path_valid[PATH_MAIN];
+  assign fin_valid = path_valid[PATH_FINISH];
 
   // Tag match and free way
   always_comb begin
@@ -542,28 +498,13 @@ module txd_ingress_pft
       '{set_idx: fin_set_r, way: fin_way, head: fin_entry.head}
       : main_sq_data;
 
-  // Valid bits, forwarding and replay control
+  // Link forwarding and replay control
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < SETS; s++) begin
-        valid_r[s] <= '0;
-      end
-      set_fwd_valid_r <= '0;
-      for (int p = 0; p < PATHS; p++) begin
-        set_fwd_idx_r[p]  <= '0;
-        set_fwd_data_r[p] <= '0;
-      end
       next_fwd_valid_r <= 1'b0;
       next_fwd_addr_r  <= '0;
       next_fwd_data_r  <= '0;
     end else begin
-      if (valid_set) valid_r[op_set_r][way] <= 1'b1;
-      if (fin_clear) valid_r[fin_set_r][fin_way] <= 1'b0;
-      set_fwd_valid_r <= path_we;
-      for (int p = 0; p < PATHS; p++) begin
-        set_fwd_idx_r[p]  <= path_set[p];
-        set_fwd_data_r[p] <= path_wdata[p];
-      end
       next_fwd_valid_r <= next_we;
       next_fwd_addr_r  <= next_waddr;
       next_fwd_data_r  <= next_wdata;
@@ -675,18 +616,10 @@ module txd_ingress_pft
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fin_valid_r && !fin_pop_r && !fin_clear |-> fin_entry_new.pending && fin_entry_new.queued)
   else $error("txd_ingress_pft: finished flow kept without a segment");
-  a_pair_banks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      main_go && fin_go |-> (main_bank != fin_bank))
-  else $error("txd_ingress_pft: two reads of one set bank");
   a_stage_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       op_valid_r && fin_valid_r |-> (op_set_r[BANK_W-1:0] != fin_set_r[BANK_W-1:0]))
   else $error("txd_ingress_pft: two writes to one set bank");
-  a_forward_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (set_fwd_valid_r == '1) |-> (set_fwd_idx_r[PATH_MAIN] != set_fwd_idx_r[PATH_FINISH]))
-  else $error("txd_ingress_pft: both paths wrote one set");
   a_finish_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_finish_valid && !o_finish_ready |=> !i_finish_valid || o_finish_ready)

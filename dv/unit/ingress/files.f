@@ -19,6 +19,7 @@ rtl/lib/txd_ram_1rw.sv
 rtl/lib/txd_ram_1r1w.sv
 rtl/ingress/txd_ingress_queue.sv
 rtl/ingress/txd_ingress_seg.sv
+rtl/ingress/txd_ingress_pft_sets.sv
 rtl/ingress/txd_ingress_pft.sv
 rtl/ingress/txd_ingress.sv
 rtl/ingress/txd_payload_buf.sv
