@@ -56,8 +56,10 @@ rtl/fcm/txd_ctx_writer.sv
 rtl/fcm/txd_ctx_cache.sv
 rtl/fcm/txd_fcm.sv
 rtl/fcm/txd_fcm_finish.sv
+rtl/fcm/txd_fcm_create.sv
 rtl/fcm/txd_fcm_start.sv
 rtl/ingress/txd_ingress.sv
+rtl/ingress/txd_ingress_pft_sets.sv
 rtl/ingress/txd_ingress_pft.sv
 rtl/ingress/txd_ingress_queue.sv
 rtl/ingress/txd_ingress_seg.sv
