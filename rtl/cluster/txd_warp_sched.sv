@@ -111,6 +111,12 @@ module txd_warp_sched
   logic        [  COUNT_W-1:0] ready_count;
   logic        [  COUNT_W-1:0] s5_fold_count;
 
+  logic                        s5_valid_r;
+  logic                        refill_open;
+  logic        [NUM_LANES-1:0] refill_lanes;
+  logic        [  COUNT_W-1:0] refill_count;
+  logic        [NUM_LANES-1:0] ready_after_pop;
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       empty_bits[s]   = slot_state_r[s] == SLOT_EMPTY;
@@ -157,15 +163,27 @@ module txd_warp_sched
       || ((int'(occupied) < LOOP_SLOTS)
       && ((((waiting_bits & (waiting_bits - 1'b1)) == '0) && (|flight_bits))
       || (!(|waiting_bits) && (lanes_ready_count_r <= lanes_ready_count_q)))));
-  assign o_pop = form_go ? i_lane_ready : '0;
   assign ready_count = COUNT_W'($countones(i_lane_ready));
+
+  // Refill the free lanes of the slot written back in the cycle before from
+  // the ready FIFO heads. A formation takes the pop port first, so refills
+  // never hold off an empty slot whose lanes waited past the bound. The slot
+  // needs two issues left, because it may be in flight again already.
+  assign refill_open = s5_valid_r && !switch_out_r && !form_go
+      && (int'(slot_issues_r[source_slot_r]) <= ISSUE_CAP - 2);
+  assign refill_lanes = refill_open
+      ? i_lane_ready & ~(slot_mask_r[source_slot_r] | slot_fold_r[source_slot_r]) : '0;
+  assign refill_count = COUNT_W'($countones(refill_lanes));
+
+  assign o_pop = form_go ? i_lane_ready : refill_lanes;
+  assign ready_after_pop = (o_pop & i_lane_ready_more) | (~o_pop & i_lane_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lanes_ready_count_r <= '0;
       lanes_ready_count_q <= '0;
     end else begin
-      lanes_ready_count_r <= form_go ? COUNT_W'($countones(i_lane_ready_more)) : ready_count;
+      lanes_ready_count_r <= COUNT_W'($countones(ready_after_pop));
       lanes_ready_count_q <= lanes_ready_count_r;
     end
   end
@@ -329,8 +347,10 @@ module txd_warp_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       switch_out_r <= 1'b0;
+      s5_valid_r   <= 1'b0;
     end else begin
       switch_out_r <= switch_out;
+      s5_valid_r   <= s5_valid;
     end
   end
 
@@ -436,6 +456,12 @@ module txd_warp_sched
             | ((pick_go && pick_slot == target_slot_r) ? '0 : slot_fold_r[target_slot_r]);
         slot_count_r[target_slot_r] <= slot_count_r[target_slot_r] + fold_count;
       end
+
+      if (refill_lanes != '0) begin
+        slot_fold_r[source_slot_r] <= refill_lanes
+            | ((pick_go && pick_slot == source_slot_r) ? '0 : slot_fold_r[source_slot_r]);
+        slot_count_r[source_slot_r] <= slot_count_r[source_slot_r] + refill_count;
+      end
     end
   end
 
@@ -448,6 +474,9 @@ module txd_warp_sched
     for (int l = 0; l < NUM_LANES; l++) begin
       if (fold_lanes[l]) begin
         slot_entry_r[target_slot_r][l] <= slot_entry_r[source_slot_r][l];
+      end
+      if (refill_lanes[l]) begin
+        slot_entry_r[source_slot_r][l] <= i_lane_ready_entry[l];
       end
     end
   end
@@ -508,6 +537,23 @@ module txd_warp_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fold_lanes != '0 |-> !form_go || form_slot != target_slot_r)
   else $error("txd_warp_sched: threads folded into a slot being formed");
+  c_refill :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refill_lanes != '0);
+  c_refill_flight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (refill_lanes != '0) && (slot_state_r[source_slot_r] == SLOT_FLIGHT));
+  a_refill_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refill_lanes != '0 |-> !empty_bits[source_slot_r] && !form_go
+      && !(s5_valid && s5_slot == source_slot_r)
+      && !(fold_lanes != '0 && target_slot_r == source_slot_r)
+      && (int'(slot_issues_r[source_slot_r]) < ISSUE_CAP - 1))
+  else $error("txd_warp_sched: threads refilled into a slot that cannot take them");
+  a_refill_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (refill_lanes & (slot_mask_r[source_slot_r] | slot_fold_r[source_slot_r] | ~i_lane_ready))
+      == '0)
+  else $error("txd_warp_sched: refill into a lane in use");
   a_issue_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_go |-> int'(slot_issues_r[pick_slot]) < ISSUE_CAP)

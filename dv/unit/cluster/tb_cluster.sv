@@ -1230,8 +1230,8 @@ module tb_cluster;
   end
 
   // Warp slot rules: a model of every slot's lanes and issue count, kept from
-  // formations, picks, write-backs and folds, against which the scheduler's
-  // picks, switch-outs and folds are checked
+  // formations, picks, write-backs, folds and refills, against which the
+  // scheduler's picks, pops, switch-outs and folds are checked
   localparam int ISSUE_CAP = 16;
   localparam int SLOT_WAIT_MARGIN = 3 * NUM_WARP_SLOTS;
 
@@ -1251,6 +1251,11 @@ module tb_cluster;
   bit                           source_valid;
   int                           source_slot;
   logic         [NUM_LANES-1:0] source_stay;
+  bit                           refill_valid;
+  int                           refill_slot;
+  longint                       refill_events;
+  longint                       refill_lanes_sum;
+  longint                       refill_in_flight;
   longint                       fold_events;
   longint                       fold_lanes_sum;
   longint                       fold_in_flight;
@@ -1278,6 +1283,7 @@ module tb_cluster;
         model_wait[s] = 0;
       end
       source_valid = 0;
+      refill_valid = 0;
       foreach (thread_step_last[l, e]) thread_step_last[l][e] = -1;
     end else begin
       automatic bit pick = dut.u_sched.pick_go;
@@ -1289,7 +1295,30 @@ module tb_cluster;
       automatic logic [NUM_LANES-1:0] fold = dut.fold;
       automatic int target = int'(dut.u_sched.target_slot_r);
       automatic logic [NUM_LANES-1:0] pend_at_pick = '0;
+      automatic logic [NUM_LANES-1:0] refill = '0;
       automatic int occupied = 0;
+
+      // Check the pops: a formation takes every ready head, and otherwise the
+      // slot written back without a switch-out in the cycle before takes the
+      // heads of its free lanes while it has two issues left
+      if (dut.u_sched.form_go) begin
+        if (dut.pop != dut.ready_valid) begin
+          fail($sformatf("formation popped lanes %h of ready lanes %h", dut.pop, dut.ready_valid));
+        end
+      end else begin
+        if (refill_valid && model_issues[refill_slot] <= ISSUE_CAP - 2) begin
+          refill = dut.ready_valid & ~(model_mask[refill_slot] | model_fold[refill_slot]);
+        end
+        if (dut.pop != refill) begin
+          fail($sformatf("popped lanes %h without a formation, refill of slot %0d expects %h",
+                         dut.pop, refill_valid ? refill_slot : -1, refill));
+        end
+        if (refill != '0) begin
+          refill_events++;
+          refill_lanes_sum += lanes_of(refill);
+          if (model_state[refill_slot] == MODEL_FLIGHT) refill_in_flight++;
+        end
+      end
 
       // Check a fold against the slot that switched out one cycle before
       if (fold != '0) begin
@@ -1451,7 +1480,15 @@ module tb_cluster;
         if (model_issues[ps] > ISSUE_CAP)
           fail($sformatf("slot %0d issued %0d times", ps, model_issues[ps]));
       end
+      if (refill != '0) begin
+        model_fold[refill_slot] |= refill;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (refill[l]) model_entry[refill_slot][l] = int'(dut.ready_entry[l]);
+        end
+      end
       source_valid = 0;
+      refill_valid = s5 && !sw;
+      refill_slot  = s5s;
       if (s5) begin
         if (sw) begin
           model_state[s5s] = MODEL_EMPTY;
@@ -1659,6 +1696,9 @@ module tb_cluster;
         "tb_cluster: %0d folds of %0.2f lanes, %0d into a slot in flight, longest slot wait %0d cycles",
         fold_events, fold_events > 0 ? real'(fold_lanes_sum) / real'(fold_events) : 0.0,
         fold_in_flight, max_slot_wait);
+    $display("tb_cluster: %0d refills of %0.2f lanes, %0d into a slot in flight", refill_events,
+             refill_events > 0 ? real'(refill_lanes_sum) / real'(refill_events) : 0.0,
+             refill_in_flight);
     if ($test$plusargs("expect_starved") && max_slot_wait <= oldest) begin
       fail($sformatf("no ready slot waited past the bound of %0d cycles", oldest));
     end
@@ -1684,6 +1724,8 @@ module tb_cluster;
     expect_cover("all_parked", full_parked_warps);
     expect_cover("fetch", fetch_sum);
     expect_cover("fold", fold_events);
+    expect_cover("refill", refill_events);
+    expect_cover("refill_in_flight", refill_in_flight);
     expect_cover("fold_in_flight", fold_in_flight);
     expect_cover("fullest", fullest_mattered);
     expect_cover("capped", capped_outs);
