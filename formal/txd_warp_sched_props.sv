@@ -20,6 +20,7 @@ module txd_warp_sched_props
     input logic [     PIPE-1:0] pipe_valid,
     input logic [   SLOT_W-1:0] pipe_slot   [ PIPE],
     input logic [NUM_LANES-1:0] pipe_mask   [ PIPE],
+    input logic [NUM_LANES-1:0] slot_mask   [SLOTS],
     input logic [NUM_LANES-1:0] slot_fold   [SLOTS],
     input logic [  ISSUE_W-1:0] slot_issues [SLOTS],
     input logic [    AGE_W-1:0] slot_age    [SLOTS],
@@ -33,7 +34,12 @@ module txd_warp_sched_props
     input logic                 form_go,
     input logic [   SLOT_W-1:0] form_slot,
     input logic                 s5_valid,
-    input logic [   SLOT_W-1:0] s5_slot
+    input logic [   SLOT_W-1:0] s5_slot,
+    input logic [NUM_LANES-1:0] lane_ready,
+    input logic [NUM_LANES-1:0] pop,
+    input logic [NUM_LANES-1:0] refill_lanes,
+    input logic [   SLOT_W-1:0] refill_slot,
+    input logic                 form_overdue
 );
 
   // A ready slot issues within the oldest-first bound plus three cycles for
@@ -69,7 +75,25 @@ module txd_warp_sched_props
     end
   end
 
+  // Remember the write-back of the cycle before
+  logic              wb_valid_r;
+  logic [SLOT_W-1:0] wb_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= 1'b0;
+    end else begin
+      wb_valid_r <= s5_valid && !switch_out;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wb_slot_r <= s5_slot;
+  end
+
   // Property terms
+  logic refill_ok;
+  logic pop_ok;
   logic bound_ok;
   logic flight_ok;
   logic pick_ok;
@@ -112,6 +136,19 @@ module txd_warp_sched_props
       end
       if (steps != int'(flight_bits[s])) flight_ok = 1'b0;
     end
+    // Refill only the free lanes of the slot written back without a switch-out
+    // in the cycle before, with two issues left and never beside a fold into
+    // it or a formation
+    refill_ok = (refill_lanes == '0) || (wb_valid_r && (wb_slot_r == refill_slot) && !form_go
+        && !empty_bits[refill_slot] && !(s5_valid && s5_slot == refill_slot)
+        && !(fold_lanes != '0 && target_slot == refill_slot)
+        && ((refill_lanes & (slot_mask[refill_slot] | slot_fold[refill_slot])) == '0)
+        && (int'(slot_issues[refill_slot]) <= ISSUE_CAP - 2));
+
+    // Pop only ready heads, a formation first, and form once lanes are overdue
+    pop_ok = ((pop & ~lane_ready) == '0) && (form_go ? (pop == lane_ready) : (pop == refill_lanes))
+        && (form_go || !((|empty_bits) && form_overdue && (|lane_ready)));
+
     pick_ok = !pick_go || ready_bits[pick_slot];
     form_ok = !form_go || (empty_bits[form_slot] && !(s5_valid && s5_slot == form_slot));
   end
@@ -161,6 +198,10 @@ module txd_warp_sched_props
   assert property (@(posedge i_clk) !i_rst_n || cap_ok);
   a_fold_written :
   assert property (@(posedge i_clk) !i_rst_n || fold_ok);
+  a_refill :
+  assert property (@(posedge i_clk) !i_rst_n || refill_ok);
+  a_pop :
+  assert property (@(posedge i_clk) !i_rst_n || pop_ok);
 
   // Strengthen the induction: a wait never exceeds the slot's age
   a_wait_age :
@@ -171,6 +212,11 @@ module txd_warp_sched_props
   cover property (@(posedge i_clk) i_rst_n && (int'(wait_longest) > int'(oldest_bound) + 1));
   c_fold :
   cover property (@(posedge i_clk) i_rst_n && (fold_lanes != '0));
+  c_refill_flight :
+  cover property (@(posedge i_clk) i_rst_n && (refill_lanes != '0) && flight_bits[refill_slot]);
+  c_refill_picked :
+  cover property (@(posedge i_clk) i_rst_n && (refill_lanes != '0) && pick_go
+      && (pick_slot == refill_slot));
 
 `else
   // Concurrent properties
@@ -199,6 +245,12 @@ module txd_warp_sched_props
   a_fold_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fold_ok)
   else $error("txd_warp_sched_props: folded threads issued before the target's write-back");
+  a_refill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_ok)
+  else $error("txd_warp_sched_props: refill into a slot or lane that cannot take it");
+  a_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_ok)
+  else $error("txd_warp_sched_props: pop that is neither a formation nor a refill");
 `endif
 
 endmodule
@@ -217,6 +269,7 @@ bind txd_warp_sched txd_warp_sched_props #(
     .pipe_valid  (pipe_valid_r),
     .pipe_slot   (pipe_slot_r),
     .pipe_mask   (pipe_mask_r),
+    .slot_mask   (slot_mask_r),
     .slot_fold   (slot_fold_r),
     .slot_issues (slot_issues_r),
     .slot_age    (slot_age_r),
@@ -230,5 +283,10 @@ bind txd_warp_sched txd_warp_sched_props #(
     .form_go     (form_go),
     .form_slot   (form_slot),
     .s5_valid    (s5_valid),
-    .s5_slot     (s5_slot)
+    .s5_slot     (s5_slot),
+    .lane_ready  (i_lane_ready),
+    .pop         (o_pop),
+    .refill_lanes(refill_lanes),
+    .refill_slot (source_slot_r),
+    .form_overdue(form_overdue_r)
 );
