@@ -139,7 +139,8 @@ A thread steps once per rotation of the slots, so its pace is set by the number 
 
 * A warp of at least the threshold may be formed in any empty slot. A thinner warp is formed only while fewer than six slots are in use, not counting a slot whose 16th issue is in flight, or once a lane has had a ready thread for longer than the oldest-first bound without a formation. A warp is therefore ready when the capped slot switches out.
 * When a slot switches out, each of its remaining threads whose lane is free in the fullest other slot moves into that slot (a fold). The target must hold at least as many threads as the switched slot kept, must not be in write-back, and must have at least two issues left. The other threads go to the tail of their ready FIFOs at their current offsets.
-* A folded thread is issued with the target's next step, after the target's step in flight has been written back. Until then the target is not switched out for its lane count. Folded threads do not restart the target's count of 16 issues.
+* In the cycle after a slot's write-back without a switch-out, the head of the ready FIFO of every lane that is free in that slot is popped into it (a refill), if the slot has at least two issues left. The slot may already be in flight again at that point. A formation takes the pop port first, so no refill takes place in a cycle in which a warp is formed, and an empty slot is formed whenever a lane has waited past the oldest-first bound.
+* A folded or refilled thread is issued with the slot's next step, after the slot's step in flight has been written back. Until then the slot is not switched out for its lane count. Folded and refilled threads do not restart the slot's count of 16 issues.
 * The scheduler issues one slot a cycle, the ready slot with the most threads, lower slot number first on a tie. A slot cannot issue again until its previous step has been written back, and the slot in write-back issues again in that same cycle when no other slot waits.
 
 Once any ready slot has waited longer than the oldest-first bound in WARP_CTRL, the scheduler takes the slot holding the thread that has waited longest instead. A slot's wait counts the cycles it is ready without issuing, and the cycles its folded threads wait for the target's write-back. A ready slot therefore issues within the bound plus 24 cycles (three for each slot), and no ready thread waits more than 4,096 cycles for issue at the reset bound.

@@ -141,7 +141,7 @@ Unit testbenches
    * - ``dv/unit/xpipe``
      - Transition pipeline, L1 and MSHRs against a table model: every result at four cycles, every parked step woken once with its own word, bank conflicts with and without broadcast, all lanes missing one line, MSHR exhaustion, fills racing misses, error fills, L1 clear
    * - ``dv/unit/cluster``
-     - A whole cluster against a step function: every byte of every thread stepped once and in order, accepts, final states, thresholds, the oldest-first fallback, windows across rows and pages, utilization with L1-resident tables. A model of the warp slots, kept from formations, picks, write-backs and folds, checks every pick's lanes and entries, that the fullest ready slot issues unless the fallback picks, that a ready slot issues within the oldest-first bound plus 24 cycles, that a slot switches out at the write-back of its 16th issue, and that a fold moves exactly the stayed threads whose lanes are free in a target at least as full, not in write-back and with issues left. ``cluster_fold``, ``cluster_fullest``, ``cluster_cap_fold``, ``cluster_fold_flight`` and ``cluster_starve`` require a fold, a pick that passes over a thinner ready slot, a capped switch-out of a slot that took a fold, a fold into a slot in flight, and a slot starved past the bound. ``cluster_hot_live`` runs the tables of ``cluster_hot_util`` with at most 195 resident threads, about as many as one cluster holds at full size, and claims no figure
+     - A whole cluster against a step function: every byte of every thread stepped once and in order, accepts, final states, thresholds, the oldest-first fallback, windows across rows and pages, utilization with L1-resident tables. A model of the warp slots, kept from formations, picks, write-backs, folds and refills, checks every pick's lanes and entries, that every pop is a formation of all ready lanes or exactly the refill of the free lanes of the slot written back in the cycle before, that the fullest ready slot issues unless the fallback picks, that a ready slot issues within the oldest-first bound plus 24 cycles, that a slot switches out at the write-back of its 16th issue, and that a fold moves exactly the stayed threads whose lanes are free in a target at least as full, not in write-back and with issues left. ``cluster_fold``, ``cluster_fullest``, ``cluster_cap_fold``, ``cluster_fold_flight`` and ``cluster_starve`` require a fold, a pick that passes over a thinner ready slot, a capped switch-out of a slot that took a fold, a fold into a slot in flight, and a slot starved past the bound. ``cluster_refill`` requires a refill and a refill into a slot in flight. ``cluster_hot_live`` runs the tables of ``cluster_hot_util`` with at most 195 resident threads, about as many as one cluster holds at full size, and claims no figure
    * - ``dv/unit/fcm_ctx``
      - Flow context manager against a context model: hit, eviction and refetch, pinned sets, out-of-order returns, read and write errors, thread-creation rate
    * - ``dv/unit/ingress``
@@ -443,7 +443,7 @@ A ``prove`` task by k-induction or PDR holds at any depth, and its depth only bo
      - 31 s; 74 s; 61 s
      - prove and cover
    * - ``txd_warp_sched``
-     - Warp scheduler with 8 slots, and with 6 slots in CI, at an oldest-first bound of at most 2: a ready slot waits at most the bound plus 3 cycles for every slot, a slot issues at most 16 times and switches out at the write-back of the 16th, folded threads never issue with the target's step in flight and the target is not switched out before they issue, only ready slots issue, a slot has at most one warp in flight, and a warp forms only in an empty slot
+     - Warp scheduler with 8 slots, and with 6 slots in CI, at an oldest-first bound of at most 2: a ready slot waits at most the bound plus 3 cycles for every slot, a slot issues at most 16 times and switches out at the write-back of the 16th, folded threads never issue with the target's step in flight and the target is not switched out before they issue, a refill takes only free lanes of the slot written back in the cycle before, with two issues left and never beside a formation or a fold into that slot, every pop is a formation or a refill, a warp is formed whenever a slot is empty and a lane has waited past the bound, only ready slots issue, a slot has at most one warp in flight, and a warp forms only in an empty slot
      - prove, k-induction 14, k-induction 12 in CI; cover 24
      - 213 s, 25 s; 22 s
      - k-induction 12 and cover
@@ -477,7 +477,7 @@ The environment of each proof is assumed, and asserted in the unit tests:
 * ``txd_l2_bank``: a port does not reuse a tag before its answer, and a DRAM response names an MSHR whose read is out.
 * ``txd_match_merge``: a segment starts only after every group of the flow's previous segment has reported its completion, with the next sequence number, and each thread sends its records in offset order with its marker last. Records fit in the pool. Fields that only pass through to the walkers are held at zero in the proof.
 
-The scheduler proof holds the oldest-first bound fixed at a value of at most 2, so that a wait past the bound is reachable within the cover's depth. Its covers reach a wait past the bound and a fold. A switch-out at a slot's 16th issue needs at least 96 cycles, beyond the cover's depth, so it is reached in simulation (``cluster_cap_fold``) and the cap itself is proved.
+The scheduler proof holds the oldest-first bound fixed at a value of at most 2, so that a wait past the bound is reachable within the cover's depth. Its covers reach a wait past the bound, a fold, a refill into a slot in flight and a refill beside a pick of the same slot. A switch-out at a slot's 16th issue needs at least 96 cycles, beyond the cover's depth, so it is reached in simulation (``cluster_cap_fold``) and the cap itself is proved.
 
 The Murphi models and their results are described in the Texoma-DFA protocol models document.
 
