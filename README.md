@@ -95,6 +95,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Match unit intake per offered cycle | 1.000, and 1.005 with every flow in one bank | 1 | unit | `make test ONLY="match_intake_rate match_one_bank"` |
 | Lookaside payload into the ingress, 200-cycle host memory | 56.7 bytes per cycle | 31.25 | unit | `make test ONLY=dma_rate` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -66 ps by the layout estimate; 2.56 mm2 (1.71 mm2 of it in 8,052 macros), 6.08 M cells, 1.19 M flops (225,086 per cluster), 28 minutes of CPU, 11 GB; measured before the write-back result register, the refills and the DMA change | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
+| Synthesis of the whole lookaside top, slow corner | worst setup slack -69 ps by the layout estimate; 2.59 mm2 (1.73 mm2 of it in 8,127 macros), 6.14 M cells, 1.20 M flops, 25 minutes of CPU, 12 GB; measured before the write-back result register, the refills and the DMA change | 2,500 ps clock | full size | `make synth` (`syn/results_txd_lookaside_top.txt`) |
 | Synthesis of one cluster alone, flat, slow corner | worst setup slack +40 ps by the layout estimate; 0.31 mm2 (0.15 mm2 of it in 1,392 macros), 1.16 M cells, 218,945 flops, before the result register moved into the write-back | 2,500 ps clock | one cluster, full size | `make synth-unit-txd_cluster` |
 | Synthesis of the L2 alone, slow corner | worst setup slack +113 ps by the layout estimate; 447,061 cells, 99,066 flops, 384 macros | 2,500 ps clock | full size | `make synth-unit-txd_l2` |
 | Layout of the reduced build, `txd_axi_master` | 43,304 cells, 51.5% utilization; setup slack +524.6 ps (slow) and +1,202.6 ps (fast), hold +53.7 and +25.4 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_axi_master` |
@@ -117,7 +118,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - `top_starve` fails: it is built to show that the progress monitors flag a wait over 4,096 cycles when the oldest-first bound is at its largest value, but with warp packing the longest wait at that bound is 568 cycles, because every slot switches out within 16 issues. So the monitors' ability to fail is not yet shown by a test.
 - The full-size progress runs `top_progress_full` and `la_progress_full` (`dv/*/full.list`) have not been run to their end. `la_progress_full` reached the end of its window with 32 threads per lane and a longest wait of 231 cycles before warp packing, and was stopped in its drain.
 - Coverage is listed as a known failure (`make coverage`): the whole of `dv/coverage/tests.list`, now with eleven lookaside runs, the register access test and the payload buffer, ingress and transition pipeline testbenches, has not been measured in one run, and `dv/coverage/ci.list` has no lookaside run and misses the cover points that only the long top-level runs reach. The window cover points are bound to the payload buffer's window ports, the only place where a window crosses a row or a page, because a cluster always fetches a thread's windows in 16-byte steps from the first byte of a page. `make coverage-ci` over `dv/coverage/ci.list` gives 97.8% of lines, 95.4% of branches and 8 of 9 cover points (the context evicted while its flow is pending is not reached), and five files of the lookaside path and the page reports have no data in it (`txd_egress_lookaside.sv`, `txd_dma_regs.sv`, `txd_page_free.sv`, `txd_page_walk.sv`, `txd_page_report.sv`). Seven assertions are waived in the Verilator runs because Verilator 5.052 shares one `$past` history across generate iterations (Coverage, in the verification document).
-- `make synth` has not been run on the lookaside top: its one run was stopped after 93 minutes on a swapping machine. The whole inline top misses the 2,500 ps clock by 66 ps in the layout estimate, after four runs: the worst paths are now the operand collector's issue state vector into the transition pipeline (`issue_svec_r` to `i_issue`, -65 ps, one level), the pipeline's result port (-20 ps, since moved into the write-back and not yet synthesized again) and the MSHR wake valid (-17 ps). That run was made before the write-back result register, the refills and the DMA change. The per-unit border report of the synthesis script times every border bit of the kept units over the whole netlist before buffering, so it overstates misses on nets with a large fan-out, and it has been run only on small designs.
+- Both tops miss the 2,500 ps clock in the layout estimate of `make synth`, the lookaside top by 69 ps, on the registered L2 response into the transition pipeline (`i_l2_resp`, -68 ps, one level) and the operand collector's issue state vector (-57 ps). The whole inline top misses the 2,500 ps clock by 66 ps in the layout estimate, after four runs: the worst paths are now the operand collector's issue state vector into the transition pipeline (`issue_svec_r` to `i_issue`, -65 ps, one level), the pipeline's result port (-20 ps, since moved into the write-back and not yet synthesized again) and the MSHR wake valid (-17 ps). Both runs were made before the write-back result register, the refills and the DMA change. The border report of each results file lists the few border bits that reach no clocked end as not timed. The per-unit border report of the synthesis script times every border bit of the kept units over the whole netlist before buffering, so it overstates misses on nets with a large fan-out, and it has been run only on small designs.
 - The operand collector's wake flags and fetch offset still drive the write-back and window fetch from flops on the collector's side of the border (-15, -10 and -9 ps in the earlier synthesis of the whole inline top).
 - `make pnr` passes on two of its ten units (`txd_axi_master`, `txd_ctrl`). `txd_egress_inline` ends with 414 router DRC violations, all at the pins of its two `fakeregfile_128x64` macros, whose pins the router cannot reach legally, so every unit with those macros (ingress, payload buffer, context manager, match unit, transition pipeline, operand collector) is expected to fail the same way until the wrapper maps those shapes to other macros. The transition pipeline, L2, payload buffer, match unit, operand collector and context manager have not been laid out.
 - `make gate` has checked the synthesized netlists of `txd_axi_master`, `txd_ctrl` and `txd_egress_inline` against their RTL (all equivalent). The other units' netlists of the reduced build, the gate-level tests from unknown values and the equivalence of the top's glue have not been run, because the unit syntheses of the reduced build did not finish. The same three tests pass on the reduced build's RTL (`make test ONLY="gate_rtl_smoke gate_rtl_table_err gate_rtl_version"`).
