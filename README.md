@@ -111,14 +111,15 @@ The progress tests time every thread from the cycle it enters its lane's ready F
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
-- Throughput is missed at full size: `top_throughput_full` gives 53.04 useful steps per cycle with refills and gave 55.70 with warp packing alone, against 62.5. With refills the warps are fuller, so more lanes lose a bank (11.9% of the slots) and the L1 MSHRs stay 30 of 32 busy, and 29% of the slots are empty because a lane's few threads (6.4 resident) sit in other warps. The payload buffer is full, so more resident threads need a thread to step about every 12 cycles instead of 14. The lookaside figure (`la_throughput_full`, 50.42) was measured before warp packing and refills and has not been rerun.
+- Throughput is missed at full size: `top_throughput_full` gives 53.04 useful steps per cycle with refills and gave 55.70 with warp packing alone, against 62.5. With refills the warps are fuller, so more lanes lose a bank (11.9% of the slots) and the L1 MSHRs stay 30 of 32 busy, and 29% of the slots are empty because a lane's few threads (6.4 resident) sit in other warps. The payload buffer is full, so reaching the target needs a thread to step about every 12 cycles instead of 14, or more threads resident. The lookaside figure (`la_throughput_full`, 50.42) was measured before warp packing and refills and has not been rerun.
 - Lane utilization is missed on the inline top: `top_utilization_full` gives 67.7% with warp packing and refills, where about 6.4 threads are resident per lane, a thread steps every 9.2 cycles and 16% of the issue slots are empty because the lane's thread is in another warp. A refill fills every free lane of the slot just written back, even when a fuller slot has the same lane free, and steering each ready thread to the fullest slot is not built. The inline payload buffer stays full, with the input held about 36% of the time. `top_utilization_mix_full` (61.2%) was measured before warp packing and has not been rerun.
 - The lookaside utilization figures (72.9%, 72.4%) were measured before warp packing and refills were merged, and have not been rerun on the merged build.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing.
-- `top_starve` fails: it is built to show that the progress monitors flag a wait over 4,096 cycles when the oldest-first bound is at its largest value, but with warp packing the longest wait at that bound is 568 cycles, because every slot switches out within 16 issues. So the monitors' ability to fail is not yet shown by a test.
+- `top_starve` fails: it is built to show that the progress monitors flag a wait over 4,096 cycles when the oldest-first bound is at its largest value, but with warp packing and refills the longest wait at that bound is 321 cycles (568 before refills), because every slot switches out within 16 issues. So the monitors' ability to fail is not yet shown by a test.
 - The full-size progress runs `top_progress_full` and `la_progress_full` (`dv/*/full.list`) have not been run to their end. `la_progress_full` reached the end of its window with 32 threads per lane and a longest wait of 231 cycles before warp packing, and was stopped in its drain.
 - Coverage is listed as a known failure (`make coverage`): the whole of `dv/coverage/tests.list`, now with eleven lookaside runs, the register access test and the payload buffer, ingress and transition pipeline testbenches, has not been measured in one run, and `dv/coverage/ci.list` has no lookaside run and misses the cover points that only the long top-level runs reach. The window cover points are bound to the payload buffer's window ports, the only place where a window crosses a row or a page, because a cluster always fetches a thread's windows in 16-byte steps from the first byte of a page. `make coverage-ci` over `dv/coverage/ci.list` gives 97.8% of lines, 95.4% of branches and 8 of 9 cover points (the context evicted while its flow is pending is not reached), and five files of the lookaside path and the page reports have no data in it (`txd_egress_lookaside.sv`, `txd_dma_regs.sv`, `txd_page_free.sv`, `txd_page_walk.sv`, `txd_page_report.sv`). Seven assertions are waived in the Verilator runs because Verilator 5.052 shares one `$past` history across generate iterations (Coverage, in the verification document).
-- Both tops miss the 2,500 ps clock in the layout estimate of `make synth`, the lookaside top by 69 ps, on the registered L2 response into the transition pipeline (`i_l2_resp`, -68 ps, one level) and the operand collector's issue state vector (-57 ps). The whole inline top misses the 2,500 ps clock by 66 ps in the layout estimate, after four runs: the worst paths are now the operand collector's issue state vector into the transition pipeline (`issue_svec_r` to `i_issue`, -65 ps, one level), the pipeline's result port (-20 ps, since moved into the write-back and not yet synthesized again) and the MSHR wake valid (-17 ps). Both runs were made before the write-back result register, the refills and the DMA change. The border report of each results file lists the few border bits that reach no clocked end as not timed. The per-unit border report of the synthesis script times every border bit of the kept units over the whole netlist before buffering, so it overstates misses on nets with a large fan-out, and it has been run only on small designs.
+- Both tops miss the 2,500 ps clock in the layout estimate of `make synth`, the lookaside top by 69 ps, on the registered L2 response into the transition pipeline (`i_l2_resp`, -68 ps, one level) and the operand collector's issue state vector (-57 ps). The whole inline top misses the 2,500 ps clock by 66 ps in the layout estimate, after four runs: the worst paths are now the operand collector's issue state vector into the transition pipeline (`issue_svec_r` to `i_issue`, -65 ps, one level), the pipeline's result port (-20 ps, since moved into the write-back and not yet synthesized again) and the MSHR wake valid (-17 ps). Both runs were made before the write-back result register, the refills and the DMA change. The border report of each results file lists the few border bits that reach no clocked end as not timed. The per-unit border report of the synthesis script times every border bit of the kept units over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -603 ps on the inline top's ingress border), and the layout estimate is the figure to meet.
+- `top_counters_stall` fails its aim on CNT[26]: since warp packing, refills and the registered L2 responses were merged, its traffic no longer exhausts the DRAM read tags, because the L2 reads peak at 111 of the 120 tags they may use while one L2 bank's 16 MSHRs fill first (also with 1,500-cycle DRAM reads). The traffic must spread its deep walks over the L2 banks. The other counters of the test are checked and agree.
 - The operand collector's wake flags and fetch offset still drive the write-back and window fetch from flops on the collector's side of the border (-15, -10 and -9 ps in the earlier synthesis of the whole inline top).
 - `make pnr` passes on two of its ten units (`txd_axi_master`, `txd_ctrl`). `txd_egress_inline` ends with 414 router DRC violations, all at the pins of its two `fakeregfile_128x64` macros, whose pins the router cannot reach legally, so every unit with those macros (ingress, payload buffer, context manager, match unit, transition pipeline, operand collector) is expected to fail the same way until the wrapper maps those shapes to other macros. The transition pipeline, L2, payload buffer, match unit, operand collector and context manager have not been laid out.
 - `make gate` has checked the synthesized netlists of `txd_axi_master`, `txd_ctrl` and `txd_egress_inline` against their RTL (all equivalent). The other units' netlists of the reduced build, the gate-level tests from unknown values and the equivalence of the top's glue have not been run, because the unit syntheses of the reduced build did not finish. The same three tests pass on the reduced build's RTL (`make test ONLY="gate_rtl_smoke gate_rtl_table_err gate_rtl_version"`).
