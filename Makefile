@@ -287,11 +287,13 @@ formal-ci: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) FORMAL_RUN_TIMEOUT=$(FORMAL_CI_TIMEOUT) FORMAL_RUN_CPU=$(FORMAL_CI_CPU) \
 	  $(addprefix formal-run-,$(FORMAL_CI))
 
-# Run one task of one proof, give its mode, depth and CPU time, and fail on a
-# timeout, on a CPU time over FORMAL_RUN_CPU seconds where that is set, or on any
-# result other than a pass. The CPU time is the user and system time of sby and
-# of every solver it waited for, read with the shell's times after sby exits,
-# because sby's own elapsed process time leaves the solvers out.
+# Run one task of one proof, give its mode, depth and CPU time, and fail on the
+# wall-time limit, on a CPU time over FORMAL_RUN_CPU seconds where that is set,
+# or on any result other than a pass. formal/cpu_budget.py counts the user and
+# system time of sby and of every process below it, the solvers included, and
+# stops the whole tree once the budget is passed, because sby's own elapsed
+# process time leaves the solvers out and it does not always wait for the
+# solvers that it stops.
 FORMAL_RUN_TIMEOUT ?= $(FORMAL_TIMEOUT)
 FORMAL_RUN_CPU ?=
 formal-run-%: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
@@ -302,21 +304,17 @@ formal-run-%: $(FORMAL_PKG) $(FORMAL_MATCH_PKG)
 	engine=$$(sed -n "/^\[engines\]/,/^\[/s/^$$t: //p" formal/$$p.sby); \
 	echo "formal: $$p $$t started, $$mode by $$engine, depth $$depth"; \
 	start=$$(date +%s); \
-	rm -f $$d.times; \
-	(cd formal && timeout $(FORMAL_RUN_TIMEOUT) sby -f -d ../$$d $$p.sby $$t; rc=$$?; times > ../$$d.times; exit $$rc) \
-	  > $$d.log 2>&1; rc=$$?; \
+	$(PYTHON) formal/cpu_budget.py --label "formal: $$p $$t" --log $$d.log --report $$d.cpu \
+	  --cwd formal --wall $(FORMAL_RUN_TIMEOUT) $(if $(FORMAL_RUN_CPU),--cpu $(FORMAL_RUN_CPU)) \
+	  -- sby -f -d ../$$d $$p.sby $$t; rc=$$?; \
 	secs=$$(($$(date +%s) - start)); \
 	grep -h "summary: \(engine\|successful\|failed\|unreached\)\|DONE" $$d.log \
 	  | sed "s/^SBY  *[0-9:]* \[[^]]*\] /formal: $$p $$t: /"; \
-	if [ $$rc -eq 124 ]; then echo "formal: $$p $$t timed out after $(FORMAL_RUN_TIMEOUT) s"; fi; \
 	if [ $$rc -ne 0 ]; then echo "formal: $$p $$t FAILED (rc $$rc) after $$secs s, log in $$d.log"; exit 1; fi; \
-	cpu=$$(awk 'NR == 2 && NF == 2 { split($$1, u, "[ms]"); split($$2, s, "[ms]"); \
-	  printf "%.0f", 60 * u[1] + u[2] + 60 * s[1] + s[2] + 0.5 }' $$d.times 2>/dev/null); \
-	if [ -z "$$cpu" ]; then echo "formal: $$p $$t FAILED, no CPU time of its processes in $$d.times"; exit 1; fi; \
+	cpu=$$(awk '$$1 == "cpu_s" && $$2 ~ /^[0-9.]+$$/ { printf "%.0f", $$2 }' $$d.cpu 2>/dev/null); \
+	if [ -z "$$cpu" ]; then echo "formal: $$p $$t FAILED, no CPU time of its processes in $$d.cpu"; exit 1; fi; \
 	own=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\))$$/\1/p' $$d.log | tail -n 1); \
 	if [ -z "$$own" ]; then echo "formal: $$p $$t FAILED, no elapsed process time in $$d.log"; exit 1; fi; \
-	if [ -n "$(FORMAL_RUN_CPU)" ] && [ $$cpu -gt $(FORMAL_RUN_CPU) ]; then \
-	  echo "formal: $$p $$t FAILED, $$cpu s of CPU is over the budget of $(FORMAL_RUN_CPU) s"; exit 1; fi; \
 	echo "formal: $$p $$t passed, $$mode by $$engine, depth $$depth, in $$secs s, $$cpu s of CPU ($$own s by sby's own count)"
 
 # Shrink the package sizes for the proofs, and fail if the edits no longer apply

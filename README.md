@@ -63,7 +63,7 @@ The test command is `make ci`. It makes the test cases, then runs `make lint`, `
 | `make elab` | The synthesis tool's check of both builds for latches, loops and bad drivers |
 | `make mutants-ci` | The planted faults of the units listed as in CI in `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | Line, branch and cover-point coverage of the RTL in Verilator over the tests of `dv/coverage/tests.list`; `make coverage-ci` is its CI form over `dv/coverage/ci.list`, which lets a listed known failure pass |
-| `make formal-ci` | The SymbiYosys proofs and covers that fit the CI budget, three at a time, each within 300 s of CPU time and 3,600 s of wall time |
+| `make formal-ci` | The SymbiYosys proofs and covers that fit the CI budget, three at a time, each within 300 s of CPU time, counted over sby and every solver process below it, and 3,600 s of wall time |
 | `make synth` | Synthesis of every shipped build at full size for ASAP7 at the slow corner, outside CI; its summary goes to `syn/results_<top>.txt` |
 | `make pnr` | Layout of the reduced build as one design, outside CI (see Layout of the reduced build) |
 | `make pnr-units` | The same unit by unit, and `make pnr-macro-check` lays out each macro kind that the RAM wrappers use between flops |
