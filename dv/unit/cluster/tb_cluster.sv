@@ -746,14 +746,14 @@ module tb_cluster;
   endtask
 
   // Creation driver
-  int      batch_left;
-  int      batch_slot;
-  int      batch_group;
-  int      batch_state;
-  int      batch_len;
-  thread_c batch_first;
-  bit      creating;
-  bit      hot_first;
+  int         batch_left;
+  int         batch_slot;
+  int         batch_group;
+  int         batch_state;
+  int         batch_len;
+  thread_c    batch_first;
+  bit         creating;
+  bit         hot_first;
 
   // A hot-line batch starts one step before its group's start state, on a cluster that holds no
   // thread. Its first step reads one cold L1 line, whose fill is held until all 32 threads of the
@@ -778,7 +778,7 @@ module tb_cluster;
   // random (slot, group), preferring lines that the L2 has never been asked for
   function automatic bit pick_cold_start(output int slot, output int group, output int state,
                                          output int first_byte);
-    int pairs[$];
+    int pairs [$];
     bit found;
     found = 0;
     for (int i = 0; i < NUM_VSLOTS * USED_GROUPS; i++) pairs.push_back(i);
@@ -803,7 +803,7 @@ module tb_cluster;
       for (int st = 0; st < (1 << state_bits[s][g]); st++) begin
         if (is_hot_state(s, g, st)) continue;
         for (int c = 0; c < (1 << row_shift[s][g]) && c < NUM_CLASSES; c++) begin
-          addr_t addr;
+          addr_t  addr;
           trans_t tr;
           if (byte_of[c] < 0) continue;
           addr = table_base(s, g) | (addr_t'(st) << (row_shift[s][g] + 2)) | (addr_t'(c) << 2);
@@ -812,12 +812,13 @@ module tb_cluster;
           if (int'(tr.next_state) != start_state[s][g]) continue;
           cand_state.push_back(st);
           cand_byte.push_back(byte_of[c]);
-          cand_fresh.push_back(!l2_lines_seen.exists(line_key(1'(s), addr[ADDR_W-1:LINE_OFFSET_W])));
+          cand_fresh.push_back(!l2_lines_seen.exists(line_key(1'(s), addr[ADDR_W-1:LINE_OFFSET_W])
+                               ));
         end
       end
       foreach (cand_fresh[j]) if (cand_fresh[j]) fresh.push_back(j);
       if (fresh.size() > 0) begin
-        k = fresh[$urandom_range(fresh.size() - 1)];
+        k = fresh[$urandom_range(fresh.size()-1)];
       end else if (cand_state.size() > 0 && !found) begin
         k = $urandom_range(cand_state.size() - 1);
       end else begin
@@ -863,13 +864,13 @@ module tb_cluster;
           batch_state = start_state[batch_slot][batch_group];
           if (pick_cold_start(s, g, st, b)) begin
             addr_t addr;
-            batch_slot  = s;
+            batch_slot = s;
             batch_group = g;
             batch_state = st;
-            batch_byte  = b;
-            addr = table_base(s, g) | (addr_t'(st) << (row_shift[s][g] + 2))
-                | (addr_t'(class_of(s, g, b)) << 2);
-            l2_hold      = 1;
+            batch_byte = b;
+            addr = table_base(s, g) | (addr_t'(st) << (row_shift[s][g] + 2)) |
+                (addr_t'(class_of(s, g, b)) << 2);
+            l2_hold = 1;
             l2_hold_line = addr[ADDR_W-1:LINE_OFFSET_W];
             l2_hold_slot = 1'(s);
             hot_cold_starts++;
@@ -880,7 +881,7 @@ module tb_cluster;
               while (is_hot_state(batch_slot, batch_group, batch_state) &&
                      (1 << state_bits[batch_slot][batch_group]) > 2);
         end
-        batch_len   = $urandom_range(max_len, 1);
+        batch_len = $urandom_range(max_len, 1);
         if (batch_byte >= 0 && batch_len < 2) batch_len = 2;
         batch_first = null;
       end
