@@ -581,7 +581,7 @@ The times are wall-clock times from one run of ``make formal``, three runs at a 
 
 The CPU time counted is the user and system time of sby and of every process below it (Yosys, the solver wrappers and the solvers), as ``formal/cpu_budget.py`` measures it. The script runs sby and adopts every process whose parent ends before it, so a solver that sby stops without waiting for it is still counted. When sby exits, any process of the run that is still running is stopped, and the figure is read once every process has been reaped. While the run goes on, the script reads the CPU time of the live processes from ``/proc`` once a second, adds that of the processes already reaped, and stops the whole run as soon as the total passes the budget. A run fails on either limit, on any result other than a pass, and when its CPU time cannot be read: without ``/proc``, when orphaned processes cannot be adopted, or when the final figure is below the one seen while the run went on. sby's own elapsed process time is printed beside the figure.
 
-Every task passed in one run of ``make formal-ci FORMAL_JOBS=2``, two runs at a time on a machine shared with other jobs (load average 9 to 12 on 8 cores). The CPU times below are counted as described above. sby's own count was 1 to 2 seconds lower in every task, and no process outlived sby in any of them.
+Every task passed in one run of ``make formal-ci FORMAL_JOBS=2``, two runs at a time on a machine shared with other jobs (load average 8 to 11 on 8 cores). The CPU times below are counted as described above. sby's own count was 1 to 2 seconds lower in every task, and no process outlived sby in any of them. The largest task, ``txd_mshr.prove``, took 157 seconds of CPU in an earlier run of the same target.
 
 .. list-table::
    :header-rows: 1
@@ -593,60 +593,60 @@ Every task passed in one run of ``make formal-ci FORMAL_JOBS=2``, two runs at a 
      - Wall time
    * - ``txd_hot_arb.prove``
      - k-induction 4
-     - 25 s
-     - 40 s
+     - 26 s
+     - 36 s
    * - ``txd_hot_arb.cover``
      - cover 4
-     - 8 s
+     - 7 s
      - 13 s
    * - ``txd_lane_queue.prove``
      - PDR
-     - 23 s
-     - 38 s
+     - 21 s
+     - 32 s
    * - ``txd_lane_queue.cover``
      - cover 24
-     - 12 s
-     - 22 s
+     - 10 s
+     - 13 s
    * - ``txd_warp_sched.ci``
      - k-induction 10
-     - 38 s
-     - 71 s
+     - 34 s
+     - 45 s
    * - ``txd_warp_sched.cover``
      - cover 24
      - 55 s
-     - 98 s
+     - 78 s
    * - ``txd_xpipe_addr.prove``
      - k-induction 4
-     - 4 s
-     - 7 s
+     - 3 s
+     - 6 s
    * - ``txd_xpipe_alloc.prove``
      - k-induction 4
      - 7 s
-     - 12 s
+     - 10 s
    * - ``txd_mshr.prove``
      - k-induction 8
-     - 157 s
-     - 232 s
+     - 176 s
+     - 204 s
    * - ``txd_mshr.cover``
      - cover 16
-     - 18 s
-     - 30 s
+     - 17 s
+     - 24 s
    * - ``txd_l2_bank.ci``
      - bmc 20
-     - 20 s
-     - 31 s
+     - 19 s
+     - 23 s
    * - ``txd_l2_bank.cover``
      - cover 24
-     - 80 s
-     - 114 s
+     - 96 s
+     - 110 s
    * - ``txd_match_merge.ci``
      - bmc 10
-     - 17 s
-     - 26 s
+     - 18 s
+     - 19 s
    * - ``txd_match_merge.cover``
      - cover 12
-     - 9 s
-     - 14 s
+     - 12 s
+     - 11 s
 
 The bounded tasks in CI still reach their covers. In the L2 bank, ``c_guard_park`` (a lookup that meets the fill of its line and is replayed) is reached in 11 cycles, ``c_replay_two`` (two requests in the replay queue) in 12, ``c_fill_many`` (a fill that answers two merged waiters) in 16 and ``c_replay_alloc`` (a replayed request that allocates an MSHR) in 18, within the 20 of the CI task. A 16-cycle gap can only be seen where it fits in the depth. The first request is taken 5 cycles after reset, after the walk of the 4 sets, so the 28 cycles of the ``prove`` task check the gap for traffic that stops within its first few cycles, and the CI task does not check it at all. One miss that arrives just before the stop already leaves a gap of 12 cycles. The L2 bank times are from separate runs at a load of about 35 on 8 cores, with 286, 26 and 130 seconds of CPU. In the match merge, a token that leaves while the next segment of its flow already holds records is reached 6 cycles after reset, and the token of a two-group segment after its records 8 cycles after reset, within the 10 of the CI task. The match merge proof grows steeply with depth: the twelfth cycle alone took more than 9 minutes. To show that the bounded CI tasks can fail, each was run once against a copy of its unit with one planted fault. An L2 bank that keeps the last waiter of each fill busy failed ``a_request_count`` at cycle 16, and a match merge whose head leaves without waiting for an empty group's position failed ``a_flow_order`` at cycle 8.
 
