@@ -67,6 +67,16 @@ module txd_lane_queue
     T_HELD   = 3'd7
   } thread_state_e;
 
+  // Ready FIFO push ports, in the order of their slots within a cycle
+  localparam int PUSH_LOSER = 0;
+  localparam int PUSH_SWITCH = 1;
+  localparam int PUSH_WAKE = 2;
+  localparam int PUSH_WINDOW = 3;
+  localparam int PUSH_UNHOLD = 4;
+  localparam int PUSH_PORTS = 5;
+  localparam int RANK_W = $clog2(PUSH_PORTS);
+  localparam int COUNT_W = ENTRY_W + 1;
+
   thread_state_e                    state_r            [LANE_THREADS];
   thread_state_e                    state_nxt          [LANE_THREADS];
   logic          [LANE_THREADS-1:0] reserve_busy_r;
@@ -84,7 +94,6 @@ module txd_lane_queue
   logic                             unhold_any;
   logic                             unhold_valid;
   entry_t                           unhold_entry;
-  logic          [LANE_THREADS-1:0] ready_grant;
   logic          [LANE_THREADS-1:0] fetch_req;
   // The fetch arbiter's one-hot grant is not needed beside its index
   /* verilator lint_off UNUSEDSIGNAL */
@@ -97,6 +106,23 @@ module txd_lane_queue
   entry_t                           fetch_cand_r;
   logic                             done_valid;
   entry_t                           done_entry;
+
+  logic          [  PUSH_PORTS-1:0] push_valid;
+  entry_t                           push_entry         [  PUSH_PORTS];
+  logic          [      RANK_W-1:0] push_rank          [  PUSH_PORTS];
+  logic          [     COUNT_W-1:0] push_count;
+  entry_t                           push_first;
+  entry_t                           queue_r            [LANE_THREADS];
+  entry_t                           write_ptr_r;
+  entry_t                           read_ptr_r;
+  logic          [     COUNT_W-1:0] count_r;
+  logic          [     COUNT_W-1:0] count_nxt;
+  logic                             head_valid_r;
+  logic                             head_valid_nxt;
+  entry_t                           head_entry_r;
+  entry_t                           head_entry_nxt;
+  logic                             head_more_r;
+  logic                             head_more_nxt;
 
   // Decode the entry states
   always_comb begin
@@ -143,18 +169,79 @@ module txd_lane_queue
 
   assign unhold_valid = i_hold_release && unhold_any;
 
-  // Serve ready threads in rotation
-  txd_rr_arb #(
-      .N(LANE_THREADS)
-  ) u_ready_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (ready_bits),
-      .i_advance  (i_pop),
-      .o_grant    (ready_grant),
-      .o_grant_idx(o_ready_entry),
-      .o_valid    (o_ready_valid)
-  );
+  // Collect the entries that become ready
+  always_comb begin
+    push_valid[PUSH_LOSER]  = i_s5_valid && i_s5_to_ready;
+    push_entry[PUSH_LOSER]  = i_s5_entry;
+    push_valid[PUSH_SWITCH] = i_s6_valid;
+    push_entry[PUSH_SWITCH] = i_s6_entry;
+    push_valid[PUSH_WAKE]   = i_wake_fire && !i_wake_to_fetch && !i_wake_to_ending;
+    push_entry[PUSH_WAKE]   = i_wake_entry;
+    push_valid[PUSH_WINDOW] = i_win_valid;
+    push_entry[PUSH_WINDOW] = i_win_entry;
+    push_valid[PUSH_UNHOLD] = unhold_valid;
+    push_entry[PUSH_UNHOLD] = unhold_entry;
+  end
+
+  // Rank the pushes of one cycle by port
+  always_comb begin
+    push_count = '0;
+    for (int p = 0; p < PUSH_PORTS; p++) begin
+      push_rank[p] = RANK_W'(push_count);
+      push_count   = push_count + COUNT_W'(push_valid[p]);
+    end
+    push_first = '0;
+    for (int p = PUSH_PORTS - 1; p >= 0; p--) begin
+      if (push_valid[p]) push_first = push_entry[p];
+    end
+  end
+
+  // Write the pushes at the tail
+  // The FIFO has a slot for every thread entry, so it never fills. The slot
+  // of the head is kept too, and the read pointer names the slot behind it.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PUSH_PORTS; p++) begin
+      if (push_valid[p]) queue_r[write_ptr_r+ENTRY_W'(push_rank[p])] <= push_entry[p];
+    end
+  end
+
+  // Load the next head
+  // Both outcomes are prepared, and the pop only selects one, because it
+  // arrives late from the scheduler.
+  always_comb begin
+    count_nxt = count_r + push_count - COUNT_W'(i_pop);
+    if (i_pop) begin
+      head_valid_nxt = head_more_r || (push_count != '0);
+      head_entry_nxt = head_more_r ? queue_r[read_ptr_r] : push_first;
+      head_more_nxt  = count_r + push_count > COUNT_W'(2);
+    end else begin
+      head_valid_nxt = head_valid_r || (push_count != '0);
+      head_entry_nxt = head_valid_r ? head_entry_r : push_first;
+      head_more_nxt  = count_r + push_count > COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_ptr_r  <= '0;
+      read_ptr_r   <= ENTRY_W'(1);
+      count_r      <= '0;
+      head_valid_r <= 1'b0;
+      head_entry_r <= '0;
+      head_more_r  <= 1'b0;
+    end else begin
+      write_ptr_r  <= write_ptr_r + ENTRY_W'(push_count);
+      read_ptr_r   <= read_ptr_r + ENTRY_W'(i_pop);
+      count_r      <= count_nxt;
+      head_valid_r <= head_valid_nxt;
+      head_entry_r <= head_entry_nxt;
+      head_more_r  <= head_more_nxt;
+    end
+  end
+
+  assign o_ready_valid = head_valid_r;
+  assign o_ready_entry = head_entry_r;
+  assign o_ready_more  = head_more_r;
 
   // Hold the next window fetch in a register, so that the fetch ports
   // arbitrate between lanes on flops
@@ -199,25 +286,6 @@ module txd_lane_queue
   assign o_fetch_load  = fetch_load && fetch_pick_valid;
   assign o_fetch_pick  = fetch_pick;
 
-  // Tell whether a thread stays ready after a pop
-  // That takes two ready entries, which a tree finds without the arbiter's
-  // grant, because the scheduler counts these bits of every lane in one cycle.
-  function automatic logic two_set(input logic [LANE_THREADS-1:0] bits);
-    logic [LANE_THREADS-1:0] seen;
-    logic [LANE_THREADS-1:0] more;
-    seen = bits;
-    more = '0;
-    for (int width = LANE_THREADS; width > 1; width = width / 2) begin
-      for (int i = 0; i < width / 2; i++) begin
-        more[i] = more[2*i] || more[2*i+1] || (seen[2*i] && seen[2*i+1]);
-        seen[i] = seen[2*i] || seen[2*i+1];
-      end
-    end
-    return more[0];
-  endfunction
-
-  assign o_ready_more = two_set(ready_bits);
-
   // Next entry states
   always_comb begin
     for (int e = 0; e < LANE_THREADS; e++) begin
@@ -225,7 +293,7 @@ module txd_lane_queue
       if (i_create_valid && o_free_entry == ENTRY_W'(e)) begin
         state_nxt[e] = T_FETCH;
       end
-      if (i_pop && ready_grant[e]) begin
+      if (i_pop && head_entry_r == ENTRY_W'(e)) begin
         state_nxt[e] = T_ACTIVE;
       end
       if (i_s5_valid && i_s5_entry == ENTRY_W'(e)) begin
@@ -319,6 +387,20 @@ module txd_lane_queue
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_ready_valid)
   else $error("txd_lane_queue: pop of an empty ready queue");
+  a_ready_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) == $countones(ready_bits))
+  else
+    $error(
+        "txd_lane_queue: ready FIFO holds %0d, %0d entries ready", count_r, $countones(ready_bits)
+    );
+  a_head_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r == (count_r != '0) && head_more_r == (count_r > COUNT_W'(1)))
+  else $error("txd_lane_queue: ready FIFO head flags disagree with its count");
+  a_head_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r |-> state_r[head_entry_r] == T_READY)
+  else $error("txd_lane_queue: ready FIFO head %0d is not ready", head_entry_r);
   a_s5_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s5_valid |-> state_r[i_s5_entry] == T_ACTIVE)
@@ -362,6 +444,17 @@ module txd_lane_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wake_fire && i_wake_reserve_set |-> !reserve_busy_r[i_wake_entry])
   else $error("txd_lane_queue: second reserve taken at a wake");
+
+  for (genvar p = 0; p < PUSH_PORTS; p++) begin : g_push_check
+    a_push_unqueued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        push_valid[p] |-> state_r[push_entry[p]] != T_READY)
+    else $error("txd_lane_queue: push of entry %0d, already in the ready FIFO", push_entry[p]);
+    a_push_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        push_valid[p] |-> state_nxt[push_entry[p]] == T_READY)
+    else $error("txd_lane_queue: push of entry %0d, which does not become ready", push_entry[p]);
+  end
 `endif
 
 endmodule
