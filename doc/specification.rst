@@ -140,6 +140,8 @@ A warp slot holds at most one thread per lane. It is formed by popping the head 
 
 A thread that becomes ready (new, woken by a fill, with its window arrived, or after losing a bank) always enters the tail of its lane's ready FIFO. A thread is therefore in exactly one place: its ready FIFO, a slot's join entry, or a slot. Formation and steering both take FIFO heads, so both serve a lane's ready threads in order.
 
+Each lane's ready FIFO holds entry numbers and has 32 slots, one per thread entry, so it never overflows. Up to five threads of a lane can become ready in one cycle, and all of them enter the tail in that cycle in this order: a loser or another write-back to ready, a thread of a switched-out slot that was not folded, a thread woken by a fill, a thread whose window arrived, and a held thread that the lane releases. The head entry, its valid flag and a flag telling whether another thread waits behind it are registered. A thread that enters an empty FIFO is therefore at the head in the next cycle whatever its source, and a pop only selects between two prepared next heads.
+
 A thread steps once per rotation of the slots, so its pace is set by the number of slots in rotation once that number is above the six stages of the loop. The scheduler therefore packs the ready threads into as few slots as they fill:
 
 * A warp of at least the threshold may be formed in any empty slot. A thinner warp is formed only while fewer than six slots are in use, not counting a slot whose 16th issue is in flight, or once a lane has had a ready thread for longer than the oldest-first bound without a formation. A warp is therefore ready when the capped slot switches out.
