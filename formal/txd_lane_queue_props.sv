@@ -206,7 +206,70 @@ module txd_lane_queue_props
     end
   end
 
+  // Number the pushes of one cycle by port
+  localparam int PORT_W = 3;
+
+  logic [PORT_W-1:0] push_port[LANE_THREADS];
+
+  always_comb begin
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      push_port[e] = ev_s5[e] ? PORT_W'(0) : ev_s6[e] ? PORT_W'(1)
+                   : ev_wake[e] ? PORT_W'(2) : ev_win[e] ? PORT_W'(3) : PORT_W'(4);
+    end
+  end
+
+  // Count the queued entries ahead of each ready entry
+  logic [COUNT_W-1:0] ahead_r  [LANE_THREADS];
+  logic [COUNT_W-1:0] ahead_nxt[LANE_THREADS];
+
+  always_comb begin
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      ahead_nxt[e] = ahead_r[e];
+      if (ev_push[e]) begin
+        ahead_nxt[e] = ready_now - COUNT_W'(i_pop);
+        for (int f = 0; f < LANE_THREADS; f++) begin
+          if (ev_push[f] && push_port[f] < push_port[e]) ahead_nxt[e] = ahead_nxt[e] + 1'b1;
+        end
+      end else if (state[e] == T_READY && i_pop && !ev_pop[e]) begin
+        ahead_nxt[e] = ahead_r[e] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < LANE_THREADS; e++) begin
+        ahead_r[e] <= '0;
+      end
+    end else begin
+      ahead_r <= ahead_nxt;
+    end
+  end
+
+  // Internal view of the ready FIFO
+  logic   [COUNT_W-1:0] fifo_count;
+  logic                 fifo_head_valid;
+  logic                 fifo_head_more;
+  entry_t               fifo_head;
+  entry_t               fifo_read_ptr;
+  entry_t               fifo_write_ptr;
+  entry_t               fifo_slot       [LANE_THREADS];
+
+  always_comb begin
+    fifo_count = COUNT_W'(txd_lane_queue.count_r);
+    fifo_head_valid = txd_lane_queue.head_valid_r;
+    fifo_head_more = txd_lane_queue.head_more_r;
+    fifo_head = txd_lane_queue.head_entry_r;
+    fifo_read_ptr = txd_lane_queue.read_ptr_r;
+    fifo_write_ptr = txd_lane_queue.write_ptr_r;
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      fifo_slot[e] = txd_lane_queue.queue_r[e];
+    end
+  end
+
   // Property terms
+  logic fifo_ok;
+  logic order_ok;
   logic release_ok;
   logic track_ok;
   logic wait_ok;
@@ -217,11 +280,29 @@ module txd_lane_queue_props
         && (!unhold_valid || state[unhold_entry] == T_HELD);
     track_ok = 1'b1;
     wait_ok = 1'b1;
+    order_ok = 1'b1;
+    fifo_ok = fifo_count == ready_now && fifo_head_valid == (ready_now != '0)
+        && fifo_head_more == (ready_now > COUNT_W'(1))
+        && fifo_write_ptr == fifo_read_ptr - 1'b1 + ENTRY_W'(ready_now);
     for (int e = 0; e < LANE_THREADS; e++) begin
       if (int'(held_wait_r[e]) > LANE_THREADS - 1) wait_ok = 1'b0;
       if (state[e] != expect_r[e]) track_ok = 1'b0;
       if (int'(ready_wait_r[e]) > LANE_THREADS - 1) wait_ok = 1'b0;
       if (int'(fetch_wait_r[e]) > LANE_THREADS - 1) wait_ok = 1'b0;
+      if (ev_pop[e] && ahead_r[e] != '0) order_ok = 1'b0;
+      if (state[e] == T_READY && ahead_r[e] >= ready_now) order_ok = 1'b0;
+      if (state[e] == T_READY
+          && fifo_slot[fifo_read_ptr-1'b1+ENTRY_W'(ahead_r[e])] != ENTRY_W'(e)) begin
+        fifo_ok = 1'b0;
+      end
+      if (state[e] == T_READY && ahead_r[e] == '0 && fifo_head != ENTRY_W'(e)) fifo_ok = 1'b0;
+      if (state[e] != T_READY && ready_wait_r[e] != '0) wait_ok = 1'b0;
+      if (state[e] == T_READY && int'(ready_wait_r[e]) + int'(ahead_r[e]) > LANE_THREADS - 1) begin
+        wait_ok = 1'b0;
+      end
+      for (int f = 0; f < e; f++) begin
+        if (state[e] == T_READY && state[f] == T_READY && ahead_r[e] == ahead_r[f]) order_ok = 1'b0;
+      end
     end
     credit_ok = !o_credit_return
         || (state[done_entry] == T_ENDING && !o_reserve_busy[done_entry]
@@ -264,6 +345,10 @@ module txd_lane_queue_props
   assert property (@(posedge i_clk) !i_rst_n || !i_pop || state[o_ready_entry] == T_READY);
   a_wait_bound :
   assert property (@(posedge i_clk) !i_rst_n || wait_ok);
+  a_pop_order :
+  assert property (@(posedge i_clk) !i_rst_n || order_ok);
+  a_fifo_image :
+  assert property (@(posedge i_clk) !i_rst_n || fifo_ok);
   a_credit_clean :
   assert property (@(posedge i_clk) !i_rst_n || credit_ok);
 
@@ -274,6 +359,8 @@ module txd_lane_queue_props
   cover property (@(posedge i_clk) i_rst_n && held_full);
   c_lane_full :
   cover property (@(posedge i_clk) i_rst_n && !o_free_valid && o_credit_return);
+  c_pushes_at_pop :
+  cover property (@(posedge i_clk) i_rst_n && i_pop && $countones(ev_push) > 2);
 
 `else
   // Concurrent properties
@@ -311,6 +398,16 @@ module txd_lane_queue_props
   a_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_ok)
   else $error("txd_lane_queue_props: ready, held or fetching entry passed over too often");
+  a_pop_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok)
+  else
+    $error(
+        "txd_lane_queue_props: pop of entry %0d ahead of an entry pushed before it", o_ready_entry
+    );
+
+  a_fifo_image :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_ok)
+  else $error("txd_lane_queue_props: ready FIFO does not hold the ready entries in push order");
 
   for (genvar e = 0; e < LANE_THREADS; e++) begin : g_entry_check
     a_one_event :
