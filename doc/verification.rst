@@ -393,7 +393,7 @@ The progress load uses the ``progress`` case, with two regex groups whose tables
      - The same load and checks on one cluster with 512 pages (``dv/top/files_progress.f``, ``dv/lookaside/files_progress.f``), with 6,000 cycles of warm-up and a 10,000-cycle window
    * - ``top_ready_order``
      - ``test.list``
-     - The load of ``top_progress`` with a 2,000-cycle window and the order check on. It is listed as failing, because the present lane queue serves its ready threads by rotating priority
+     - The load of ``top_progress`` with a 2,000-cycle window and the order check on
    * - ``top_starve``
      - ``test.list``
      - One cluster under a sustained load of L1-resident tables with a switch threshold of one lane and the oldest-first bound at 65,535, so that a thin slot competes with fuller ones. It fails if any wait is over 4,096 cycles
@@ -411,7 +411,7 @@ In the last runs (``make test ONLY="top_progress la_progress top_starve top_star
 
 ``top_starve`` was first written to fail the design, on the expectation that at the largest oldest-first bound a thin slot would lose to fuller ones for over 4,096 cycles. A slot now switches out within 16 issues whatever the bound, and its threads return to their ready queues, so this load starves no thread: the longest wait was 568 cycles (``top_starve_reset``: 562). The test now checks what the architecture promises at that bound, that no ready wait passes 4,096 cycles. With the steering of ready threads into join entries, ``top_starve`` closed 192,678 waits in its last run, the longest of 305 cycles (mean 24.0), with 28.7 threads resident per lane on average.
 
-The monitors also time each thread from its pop out of the ready FIFO to its first issue, which the specification bounds by the oldest-first bound plus 30 cycles. Four deliberate test bugs of the mutant table, each planted in a copy of the RTL and run at the one-cluster size in ``make mutants-ci`` (see Mutants), show that the monitors fail when a thread is kept waiting. M38 stops the rotation of a lane's ready arbiter, and M42 serves the thread that became ready last, as a ready FIFO would that put each returning thread at its head. ``top_progress`` fails on both, with waits of 4,146 and 4,191 cycles. M43 makes the oldest-first fallback take the fullest ready slot, and ``top_starve_oldest`` fails on it with threads issued up to 50 cycles after their pop. M44 removes the 16-issue cap, and ``top_starve_scarce`` fails on it by the stay-wait check described below.
+The monitors also time each thread from its pop out of the ready FIFO to its first issue, which the specification bounds by the oldest-first bound plus 30 cycles. Four deliberate test bugs of the mutant table, each planted in a copy of the RTL and run at the one-cluster size in ``make mutants-ci`` (see Mutants), show that the monitors fail when a thread is kept waiting. M38 puts a thread that lost its bank at the head of its lane's ready FIFO instead of its tail, and M42 does the same with a thread woken by a fill. The order check of ``top_ready_order`` fails on both, because threads that became ready later pass over the waiting ones. Neither keeps a thread waiting past the bound, so ``top_progress`` passes on both (see Mutants). M43 makes the oldest-first fallback take the fullest ready slot, and ``top_starve_oldest`` fails on it with threads issued up to 50 cycles after their pop. M44 removes the 16-issue cap, and ``top_starve_scarce`` fails on it by the stay-wait check described below.
 
 Given ``+STAY_WAIT=1``, the lane monitors also time the threads that stay in their warp slot. A write-back that sends a thread to none of its ready FIFO, the parked, fetch or ending state or the hold leaves it active in its slot, ready to issue again. Its wait starts at that write-back, or six cycles after its issue if that is earlier, and ends at its next issue. The wait goes on if the slot switches out first and the thread passes through its ready FIFO. The times come from the lane queue's write-back results and pops and from the scheduler's issues, never from the scheduler's slot ages. A stayed wait over 4,096 cycles fails the test, and so does one still open past 4,096 cycles at the checks made every 256 cycles, at the end of the window and after the drain. A write-back that leaves a thread in its slot with no issue seen fails as well, and so does a run in which no stayed thread issues again. The count, longest and mean of the stayed waits are printed beside the ready waits. In the present RTL every write-back comes exactly six cycles after its issue.
 
@@ -541,10 +541,10 @@ A ``prove`` task by k-induction or PDR holds at any depth, and its depth only bo
      - 256 s; 54 s
      - both
    * - ``txd_lane_queue``
-     - Lane queue of 4 entries: every state move is applied once and only from the state it expects, no entry is lost or duplicated (live and queued counts), a pop takes a ready entry, a ready, held or fetching entry is passed over at most 3 times, a held thread is released every cycle in which an MSHR is free, and a credit returns only for an ending entry that holds no pool entry or marker
-     - prove, PDR; cover 24
-     - 378 s (42 s of CPU); 75 s (16 s of CPU)
-     - both
+     - Lane queue of 4 entries: every state move is applied once and only from the state it expects, no entry is lost or duplicated (live and queued counts), a pop takes a ready entry, each pop takes the ready entry pushed first (entries pushed in one cycle in the order of their ports), the ready FIFO's registered head, slots, pointers and count hold exactly the ready entries in that order, a ready, held or fetching entry is passed over at most 3 times, a held thread is released every cycle in which an MSHR is free, and a credit returns only for an ending entry that holds no pool entry or marker. The ``ci`` task proves the same with 2 entries, from a copy of the proof package whose entry count its script lowers.
+     - prove, PDR; ci, PDR; cover 24
+     - 710 s (657 s of CPU); 5 s (5 s of CPU); 26 s (18 s of CPU)
+     - ci and cover
    * - ``txd_mshr``
      - Transition pipeline with 2 lanes, 2 L1 banks and 4 MSHRs: one pending MSHR per line and slot, every parked thread in exactly one waiter list or wake register, and a watched waiter woken with its line's word within 4 wake opportunities. The L1 data RAM and the address stage's registers are cut free. The ``wide`` task proves the same with 4 lanes.
      - prove, k-induction 8; wide, k-induction 8; cover 16
@@ -576,12 +576,12 @@ A ``prove`` task by k-induction or PDR holds at any depth, and its depth only bo
      - 121 s, 82 s; 48 s
      - bmc 10 and cover
 
-The times are wall-clock times from one run of ``make formal``, three runs at a time, on a machine shared with other jobs (load about 30 on 8 cores), so an idle machine is faster. The times of the ``ci`` tasks, of the ``txd_mshr`` and ``txd_match_merge`` covers and of the ``txd_match_merge`` bounded proof are from separate runs on the same machine. Those two covers write no VCD traces, because writing them took longer than the search. The ``txd_lane_queue`` times are from runs with held threads at a load of about 44 on 8 cores, and the ``txd_warp_sched`` times from runs with join entries at a load of about 25, three of its tasks at a time, so their CPU times are the figures to compare. The 8-slot ``txd_warp_sched`` proof needs 290 seconds of CPU, so it runs only in ``make formal``, and its 6-slot ``ci`` task runs in ``make formal-ci``. At depths 12 and 10 the induction of both tasks succeeds one step before the full depth. The base case grows steeply with depth, and a run at depth 14 was stopped after 16 minutes in the thirteenth step of its base case. The ``txd_mshr`` proofs were timed again on an idle machine: the 2-lane proof took 31 seconds (37 seconds of CPU) and the 4-lane ``wide`` task 74 seconds, both unbounded by k-induction at depth 8. With about 40 other jobs on the 8 cores they took 54 and 70 seconds of CPU in 14 minutes, so the earlier times were set by the machine's load. The 2-lane proof therefore runs in ``make formal-ci`` and the 4-lane one in ``make formal`` only.
+The times are wall-clock times from one run of ``make formal``, three runs at a time, on a machine shared with other jobs (load about 30 on 8 cores), so an idle machine is faster. The times of the ``ci`` tasks, of the ``txd_mshr`` and ``txd_match_merge`` covers and of the ``txd_match_merge`` bounded proof are from separate runs on the same machine. Those two covers write no VCD traces, because writing them took longer than the search. The ``txd_lane_queue`` times are from separate runs of each task at a load of about 12 on 8 cores. Its 4-entry proof needs 657 seconds of CPU, so it runs only in ``make formal``, and its 2-entry ``ci`` task runs in ``make formal-ci``. A copy of the lane queue whose woken threads enter the head of the FIFO (mutant M42) fails the ``ci`` task on ``a_pop_order`` and ``a_fifo_image``, at step 9 of the trace. The ``txd_warp_sched`` times from runs with join entries at a load of about 25, three of its tasks at a time, so their CPU times are the figures to compare. The 8-slot ``txd_warp_sched`` proof needs 290 seconds of CPU, so it runs only in ``make formal``, and its 6-slot ``ci`` task runs in ``make formal-ci``. At depths 12 and 10 the induction of both tasks succeeds one step before the full depth. The base case grows steeply with depth, and a run at depth 14 was stopped after 16 minutes in the thirteenth step of its base case. The ``txd_mshr`` proofs were timed again on an idle machine: the 2-lane proof took 31 seconds (37 seconds of CPU) and the 4-lane ``wide`` task 74 seconds, both unbounded by k-induction at depth 8. With about 40 other jobs on the 8 cores they took 54 and 70 seconds of CPU in 14 minutes, so the earlier times were set by the machine's load. The 2-lane proof therefore runs in ``make formal-ci`` and the 4-lane one in ``make formal`` only.
 ``make formal-ci`` runs the tasks marked as in CI, three at a time (``FORMAL_JOBS``). Each must pass within 300 seconds of CPU time (``FORMAL_CI_CPU``) and 3,600 seconds of wall time (``FORMAL_CI_TIMEOUT``). The wall-time limit only stops a run that hangs, because the wall time of a run on a shared machine depends on the other jobs. The budget was 180 seconds of CPU and 900 seconds of wall time until ``txd_mshr.prove`` took 187 to 189 seconds of CPU, solvers included, in two runs on the loaded machine, and passed the 900 seconds in a CI run.
 
 The CPU time counted is the user and system time of sby and of every process below it (Yosys, the solver wrappers and the solvers), as ``formal/cpu_budget.py`` measures it. The script runs sby and adopts every process whose parent ends before it, so a solver that sby stops without waiting for it is still counted. When sby exits, any process of the run that is still running is stopped, and the figure is read once every process has been reaped. While the run goes on, the script reads the CPU time of the live processes from ``/proc`` once a second, adds that of the processes already reaped, and stops the whole run as soon as the total passes the budget. A run fails on either limit, on any result other than a pass, and when its CPU time cannot be read: without ``/proc``, when orphaned processes cannot be adopted, or when the final figure is below the one seen while the run went on. sby's own elapsed process time is printed beside the figure.
 
-Every task passed in one run of ``make formal-ci FORMAL_JOBS=2``, two runs at a time on a machine shared with other jobs (load average 8 to 11 on 8 cores). The CPU times below are counted as described above. sby's own count was 1 to 2 seconds lower in every task, and no process outlived sby in any of them. The largest task, ``txd_mshr.prove``, took 157 seconds of CPU in an earlier run of the same target.
+Every task passed in one run of ``make formal-ci FORMAL_JOBS=2``, two runs at a time on a machine shared with other jobs (load average 8 to 11 on 8 cores). The ``txd_lane_queue.ci`` row is from a separate run, after the task was added. The CPU times below are counted as described above. sby's own count was 1 to 2 seconds lower in every task, and no process outlived sby in any of them. The largest task, ``txd_mshr.prove``, took 157 seconds of CPU in an earlier run of the same target.
 
 .. list-table::
    :header-rows: 1
@@ -599,10 +599,10 @@ Every task passed in one run of ``make formal-ci FORMAL_JOBS=2``, two runs at a 
      - cover 4
      - 7 s
      - 13 s
-   * - ``txd_lane_queue.prove``
-     - PDR
-     - 21 s
-     - 32 s
+   * - ``txd_lane_queue.ci``
+     - PDR, 2 entries
+     - 5 s
+     - 5 s
    * - ``txd_lane_queue.cover``
      - cover 24
      - 10 s
@@ -662,7 +662,7 @@ The Murphi models and their results are described in the Texoma-DFA protocol mod
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs, each a one-line fault except M42, which changes adjacent lines. ``dv/mutants/draw.py`` drew 30 lines once, with a fixed seed, across the units in proportion to their logic and half of them in control logic, and picked each fault from a fixed list of operators. A row gives the old and the new text of its line, which never change, and the test that must fail with the fault in place. M38, M42, M43 and M44 were written by hand, to show that the progress monitors fail when a thread is kept waiting (see Progress). M06 left the table when the match unit's head selection was rewritten and its line was gone.
+The mutant table ``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs, each a one-line fault except M38 and M42, which change adjacent lines. ``dv/mutants/draw.py`` drew 30 lines once, with a fixed seed, across the units in proportion to their logic and half of them in control logic, and picked each fault from a fixed list of operators. A row gives the old and the new text of its line, which never change, and the test that must fail with the fault in place. M38, M42, M43 and M44 were written by hand, to show that the progress monitors fail when a thread is kept waiting (see Progress). M06 left the table when the match unit's head selection was rewritten and its line was gone.
 
 ``make mutants`` applies every row to its own copy of the tree under ``build/mutants/``, checks that the copy still elaborates, and runs the row's test, which must first pass without the fault. A row is killed when its test fails. ``make mutants ROWS="M16 M24" J=2`` runs the named rows only. The last column marks the rows that are not expected to fail their test:
 
@@ -691,7 +691,7 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs, each 
      - 0
      -
 
-``make mutants ROWS="M38 M42 M43" J=1`` killed M38 and M42 with ``top_progress`` (144 and 204 seconds) by the ready-wait monitor, with waits of 4,146 and 4,191 cycles, and M43 with ``top_starve_oldest`` (212 seconds) by the pop-to-issue check, with waits of 41 to 50 cycles against a limit of 38. ``make mutants-ci ROWS=M44 J=2`` killed M44 with ``top_starve_scarce`` (147 seconds, 285 seconds of CPU with the compile of the mutant's copy) by the stay-wait check, with a stayed thread that had not issued 4,141 cycles after its write-back. The test passed without the fault in the same run, with 250 seconds of CPU. Before M38 was added, ``make mutants-ci J=4 MUTANT_TIMEOUT=900`` passed on the shared machine in 12 minutes, with 23 rows killed, 5 equivalent and 2 waived. An earlier run with a ``MUTANT_TIMEOUT`` of 300 seconds, while about 30 jobs shared the eight cores, failed after 17 minutes: the baseline runs of ``cluster_random``, ``top_backpressure``, ``top_counters`` and ``top_regs`` took longer than the limit, so their seven rows did not run. The default is now 900 seconds.
+``make mutants ROWS="M42 M38" J=1`` killed M38 and M42 with ``top_ready_order`` (59 and 114 seconds) by the order check, each with one error and a log of about 7 KB. With M38, 28,951 of 86,875 pops were out of order and the worst passed over 20 earlier entries. With M42, 1,580 of 85,312 pops were out of order and the worst passed over 12. Both faults pass ``top_progress``, whose longest waits were 209 and 137 cycles with them, against 132 cycles without a fault. An earlier run of ``make mutants``, before the ready FIFO, killed M43 with ``top_starve_oldest`` (212 seconds) by the pop-to-issue check, with waits of 41 to 50 cycles against a limit of 38. ``make mutants-ci ROWS=M44 J=2`` killed M44 with ``top_starve_scarce`` (147 seconds, 285 seconds of CPU with the compile of the mutant's copy) by the stay-wait check, with a stayed thread that had not issued 4,141 cycles after its write-back. The test passed without the fault in the same run, with 250 seconds of CPU. Before M38 was added, ``make mutants-ci J=4 MUTANT_TIMEOUT=900`` passed on the shared machine in 12 minutes, with 23 rows killed, 5 equivalent and 2 waived. An earlier run with a ``MUTANT_TIMEOUT`` of 300 seconds, while about 30 jobs shared the eight cores, failed after 17 minutes: the baseline runs of ``cluster_random``, ``top_backpressure``, ``top_counters`` and ``top_regs`` took longer than the limit, so their seven rows did not run. The default is now 900 seconds.
 
 The ingress and payload buffer rows are caught by the unit tests of ``dv/unit/ingress``: M21 by ``ingress_same_set``, M22 by ``ingress_basic`` and M24 by ``pb_row_ends``. In M24 a window that ends exactly at a row end also claims the next row's bank, so it waits for, or blocks, a requester of that bank. The testbench catches it because a window may be refused only for a bank that it needs.
 
