@@ -267,8 +267,9 @@ FORMAL_PKG := $(BUILD)/formal/pkg/txd_pkg.sv
 FORMAL_MATCH_PKG := $(BUILD)/formal/pkg_match/txd_pkg.sv
 
 # Runs that finish within the CI budget, as proof.task. Tasks named ci run a
-# bounded proof at a lower depth that still reaches its covers. The MSHR proof
-# runs with 2 lanes in CI and with 4 lanes (its wide task) in make formal only.
+# bounded proof at a lower depth that still reaches its covers, or, for the
+# lane queue, the full proof with 2 entries per lane. The MSHR proof runs with
+# 2 lanes in CI and with 4 lanes (its wide task) in make formal only.
 FORMAL_CI ?= txd_hot_arb.prove txd_hot_arb.cover txd_lane_queue.ci txd_lane_queue.cover \
   txd_warp_sched.ci txd_warp_sched.cover txd_xpipe_addr.prove txd_xpipe_alloc.prove \
   txd_mshr.prove txd_mshr.cover txd_l2_bank.ci txd_l2_bank.cover txd_match_merge.ci txd_match_merge.cover

@@ -115,7 +115,7 @@ The first try at the resizer was ended at 6.4 GB by the machine running out of m
 
 ## Results
 
-Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The full-size figures below were measured on the build with the credit-based L2 path, steering and lane balance; the later change that takes the L2 port-open flag into a flop of the MSHR block delays only the first L2 request after reset by one cycle.
+Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The full-size figures below were measured on the build with the credit-based L2 path, steering and lane balance; the later change that takes the L2 port-open flag into a flop of the MSHR block delays only the first L2 request after reset by one cycle. They were measured before the lanes' ready queues became first-in first-out, and have not been rerun on the present build.
 
 | Figure | Result | Target | Build | Measured by |
 |---|---|---|---|---|
@@ -125,7 +125,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 | The same with 8 groups mixed | 69.0% (88.36 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=3600` |
 | Lane utilization on the lookaside top | 73.5% of issue slots useful (94.12 steps per cycle), and 73.5% with 8 groups mixed (payload in at 49.9 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=3600` |
 | Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 73 cycles (mean 5.7) over a 100,000-cycle window with 31.9 threads resident per lane, and 75 cycles (mean 5.5) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
-| The same on one cluster, 32 threads resident per lane | 212 cycles (mean 19.6), and 243 cycles (mean 26.5) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | 1 cluster, 512 pages | `make test ONLY="top_progress la_progress"` |
+| The same on one cluster, 32 threads resident per lane | 132 cycles (mean 23.0), and 137 cycles (mean 27.7) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | 1 cluster, 512 pages | `make test ONLY="top_progress la_progress"` |
 | Issue of a popped thread, oldest-first bound of 8 cycles | 11 cycles at most after its pop into a slot or join entry | bound plus 30 cycles | 1 cluster | `make test ONLY=top_starve_oldest` |
 | Warp slot loop, S0 to next S0 without a switch-out | 6 cycles at least | 6 cycles | 1 cluster | `make test ONLY=cluster_same_line` |
 | A bank held busy by slow DRAM reads, one cluster | 221 misses to the other banks answered while it is held, the slowest in 109 cycles | 200 cycles | 1 cluster | `make test ONLY=cluster_busy_bank` |
@@ -150,7 +150,7 @@ In `top_utilization_full` the slots split into 69.0% stepped, 3.4% lost a bank, 
 
 The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
-`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 20 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 33 deliberate test bugs of the mutant table, 26 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), and 2 are waived with their reasons (M05, M33). M38, M42, M43 and M44 show that the progress monitors fail when a thread is kept waiting. M44 removes the 16-issue switch-out cap, and no load was found on which that keeps a thread in its ready FIFO for over 4,096 cycles; it is killed by the stay-wait check of `top_starve_scarce`, where a thread that stayed in its slot waited 5,210 cycles to issue again, against 70 cycles with the cap.
+`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 20 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 33 deliberate test bugs of the mutant table, 26 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), and 2 are waived with their reasons (M05, M33). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 removes the 16-issue switch-out cap, and no load was found on which that keeps a thread in its ready FIFO for over 4,096 cycles; it is killed by the stay-wait check of `top_starve_scarce`, where a thread that stayed in its slot waited 5,210 cycles to issue again, against 70 cycles with the cap.
 
 ## Known issues
 
