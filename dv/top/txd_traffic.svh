@@ -196,15 +196,17 @@ class txd_traffic;
 
   rand int unsigned flow_slot;
   rand int unsigned svc;
-  rand txd_len_kind_e len_kind;
   rand int unsigned length;
-  rand bit flow_start;
-  rand bit flow_end;
-  rand bit malformed;
-  rand bit straddle;
-  rand bit ctx_err;
-  rand bit table_err;
-  rand bit reg_err;
+
+  // Weighted fields, drawn in pre_randomize()
+  txd_len_kind_e len_kind;
+  bit flow_start;
+  bit flow_end;
+  bit malformed;
+  bit straddle;
+  bit ctx_err;
+  bit table_err;
+  bit reg_err;
 
   constraint c_flow {flow_slot < cfg.num_flows;}
 
@@ -216,19 +218,6 @@ class txd_traffic;
   // A scan of 65,535 bytes takes over 390,000 cycles, so such segments go to a class with no groups
   constraint c_bulk {
     (cfg.bulk_svc >= 0 && len_kind == LEN_OVERSIZE) -> (!flow_open && flow_start && svc == cfg.bulk_svc);
-  }
-
-  constraint c_len_kind {
-    len_kind dist {
-      LEN_ZERO := cfg.len_weight[0],
-      LEN_ONE := cfg.len_weight[1],
-      LEN_SHORT := cfg.len_weight[2],
-      LEN_64 := cfg.len_weight[3],
-      LEN_MID := cfg.len_weight[4],
-      LEN_1500 := cfg.len_weight[5],
-      LEN_LONG := cfg.len_weight[6],
-      LEN_OVERSIZE := cfg.len_weight[7]
-    };
   }
 
   constraint c_length {
@@ -245,29 +234,12 @@ class txd_traffic;
     }
   }
 
-  // A closed flow normally starts, and an open one restarts only rarely
-  constraint c_start {
-    !flow_open -> flow_start dist {1 := 100 - cfg.no_start_pct, 0 := cfg.no_start_pct};
-    flow_open -> flow_start dist {1 := 1, 0 := 99};
-  }
+  constraint c_malformed {malformed -> length inside {[2 : 4000]};}
 
-  constraint c_end {flow_end dist {1 := cfg.end_pct, 0 := 100 - cfg.end_pct};}
-
-  constraint c_malformed {
-    malformed dist {1 := cfg.malformed_pct, 0 := 100 - cfg.malformed_pct};
-    malformed -> length inside {[2 : 4000]};
-  }
-
-  constraint c_straddle {
-    straddle dist {1 := cfg.straddle_pct, 0 := 100 - cfg.straddle_pct};
-    straddle -> (!flow_end && !malformed && length >= 16);
-  }
+  constraint c_straddle {straddle -> (!flow_end && !malformed && length >= 16);}
 
   // Error injection on the DRAM port and on AXI4-Lite
   constraint c_errors {
-    ctx_err dist {1 := cfg.ctx_err_pct, 0 := 100 - cfg.ctx_err_pct};
-    table_err dist {1 := cfg.table_err_pct, 0 := 100 - cfg.table_err_pct};
-    reg_err dist {1 := cfg.reg_err_pct, 0 := 100 - cfg.reg_err_pct};
     ctx_err -> (!malformed && !straddle);
     table_err -> (!malformed && length >= 64);
   }
@@ -279,6 +251,85 @@ class txd_traffic;
   function new(txd_traffic_cfg cfg, txd_traffic_gen gen);
     this.cfg = cfg;
     this.gen = gen;
+  endfunction
+
+  // Draw the weighted fields here, each at its own rate among the values that the fields drawn
+  // before it leave open, so a field named first in an implication keeps its rate. A dist is not
+  // used, because the solver of Verilator 5.052 fixes the value that it picks before solving,
+  // and randomize() fails there when that value conflicts with an implication.
+  function void pre_randomize();
+    table_err = 1'b0;
+    malformed = 1'b0;
+    flow_start = 1'b1;
+
+    // Errors and straddles first
+    ctx_err = chance(cfg.ctx_err_pct);
+    straddle = !ctx_err && chance(cfg.straddle_pct);
+    if (!some_kind_fits()) straddle = 1'b0;
+    table_err = chance(cfg.table_err_pct);
+    if (!some_kind_fits()) table_err = 1'b0;
+    malformed = !ctx_err && !straddle && !table_err && chance(cfg.malformed_pct);
+    if (!some_kind_fits()) malformed = 1'b0;
+    reg_err = chance(cfg.reg_err_pct);
+
+    // A closed flow normally starts, and an open one restarts only rarely
+    flow_end = !straddle && chance(cfg.end_pct);
+    flow_start = flow_open ? chance(1) : !chance(cfg.no_start_pct);
+
+    // Length kind among those that fit
+    len_kind = pick_len_kind();
+  endfunction
+
+  function bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function txd_len_kind_e pick_len_kind();
+    int unsigned total = 0;
+    int unsigned ticket;
+    foreach (cfg.len_weight[kind]) if (fits(txd_len_kind_e'(kind))) total += cfg.len_weight[kind];
+    if (total == 0) return LEN_MID;
+    ticket = $urandom_range(total - 1);
+    foreach (cfg.len_weight[kind]) begin
+      if (!fits(txd_len_kind_e'(kind))) continue;
+      if (ticket < cfg.len_weight[kind]) return txd_len_kind_e'(kind);
+      ticket -= cfg.len_weight[kind];
+    end
+    return LEN_MID;
+  endfunction
+
+  function bit some_kind_fits();
+    foreach (cfg.len_weight[kind]) if (cfg.len_weight[kind] > 0 && fits(txd_len_kind_e'(kind))) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // True when a length of this kind meets the constraints with the fields drawn so far
+  function bit fits(txd_len_kind_e kind);
+    int unsigned shortest;
+    int unsigned longest;
+    if (cfg.fixed_range) begin
+      shortest = cfg.len_min;
+      longest = cfg.len_max;
+    end else begin
+      case (kind)
+        LEN_ZERO: {shortest, longest} = {32'd0, 32'd0};
+        LEN_ONE: {shortest, longest} = {32'd1, 32'd1};
+        LEN_SHORT: {shortest, longest} = {32'd2, 32'd63};
+        LEN_64: {shortest, longest} = {32'd64, 32'd64};
+        LEN_MID: {shortest, longest} = {32'd65, 32'd1499};
+        LEN_1500: {shortest, longest} = {32'd1500, 32'd1500};
+        LEN_LONG: {shortest, longest} = {32'd1501, 32'd4000};
+        default: {shortest, longest} = {32'd65535, 32'd66100};
+      endcase
+    end
+    if (malformed) begin
+      if (shortest < 2) shortest = 2;
+      if (longest > 4000) longest = 4000;
+    end
+    if (straddle && shortest < 16) shortest = 16;
+    if (table_err && shortest < 64) shortest = 64;
+    if (cfg.bulk_svc >= 0 && kind == LEN_OVERSIZE && (flow_open || !flow_start)) return 1'b0;
+    return shortest <= longest;
   endfunction
 
   // Size and fill the payload here, because array size constraints are not portable
