@@ -489,6 +489,7 @@ def main():
     parser.add_argument("--opt", default="-O1", help="optimization of the C++ that runs every cycle")
     parser.add_argument("--timeout", type=float, default=600, help="wall seconds per run")
     parser.add_argument("--tests", default="dv/coverage/tests.list", help="the tests to run")
+    parser.add_argument("--only", nargs="+", metavar="NAME", help="run these tests in place of the list")
     parser.add_argument("--exclude", default="dv/coverage/exclude.tsv", help="the exclusions")
     parser.add_argument("--ci", action="store_true",
                         help="pass when the figure misses but coverage is listed in known_failing.list")
@@ -501,7 +502,7 @@ def main():
 
     # Select tests and builds
     every = run_tests.find_tests()
-    names = read_selection(options.tests)
+    names = options.only or read_selection(options.tests)
     missing = [name for name in names if name not in every]
     if missing:
         sys.exit("coverage: no such test: " + " ".join(missing))
