@@ -112,17 +112,29 @@ def build_command(key, jobs, opt):
     return words, folder, extra + [config]
 
 
+def stamp_path(key):
+    """The command of a build's last image, kept beside its object folder, which may be deleted"""
+    return os.path.join(BUILD, "obj", build_name(key) + ".command")
+
+
+def same_image(key, opt):
+    """True when the last image of a build had the sources and command of this call"""
+    top, files, _ = key
+    words, _, extra = build_command(key, 1, opt)
+    stamp = stamp_path(key)
+    if not os.path.exists(stamp):
+        return False
+    with open(stamp) as f:
+        same = f.read() == stamp_text(words)
+    return same and os.path.getmtime(stamp) > newest_source(files, extra)
+
+
 def reusable(key, opt):
     """The image of a build whose sources and command are unchanged, or None"""
-    top, files, _ = key
-    words, folder, extra = build_command(key, 1, opt)
-    binary = os.path.join(folder, "V" + top)
-    stamp = os.path.join(folder, "command.txt")
-    if os.path.exists(binary) and os.path.exists(stamp):
-        with open(stamp) as f:
-            same = f.read() == stamp_text(words)
-        if same and os.path.getmtime(binary) > newest_source(files, extra):
-            return binary
+    top = key[0]
+    binary = os.path.join(BUILD, "obj", build_name(key), "V" + top)
+    if os.path.exists(binary) and same_image(key, opt):
+        return binary
     return None
 
 
@@ -141,10 +153,12 @@ def build(key, jobs, opt):
     words, folder, extra = build_command(key, jobs, opt)
     log_path = folder + ".log"
     binary = os.path.join(folder, "V" + top)
-    stamp = os.path.join(folder, "command.txt")
+    stamp = stamp_path(key)
     if reusable(key, opt):
         return binary, log_path, 0.0, 0.0
     shutil.rmtree(folder, ignore_errors=True)
+    if os.path.exists(stamp):
+        os.remove(stamp)
     os.makedirs(folder)
     start = time.monotonic()
     with open(log_path, "w") as out:
@@ -209,7 +223,7 @@ def run_words(test, binary):
             "+verilator+error+limit+1000000000"] + args
 
 
-def kept(test, binary):
+def kept(test, binary, built):
     """True when an earlier run passed with the same image and command and left its data"""
     folder = os.path.join(BUILD, "runs", test["name"])
     paths = [os.path.join(folder, name) for name in ("verdict.txt", "coverage.dat", "sim.log")]
@@ -219,7 +233,7 @@ def kept(test, binary):
         passed = f.read().strip() == "PASS"
     with open(paths[2], errors="replace") as f:
         same = f.readline() == "# " + shlex.join(run_words(test, binary)) + "\n"
-    return passed and same and os.path.getmtime(paths[1]) > os.path.getmtime(binary)
+    return passed and same and os.path.getmtime(paths[1]) > built
 
 
 def run(test, binary, timeout, waivers, waived):
@@ -495,7 +509,8 @@ def main():
                         help="pass when the figure misses but coverage is listed in known_failing.list")
     parser.add_argument("--report-only", action="store_true", help="merge and report the existing runs")
     parser.add_argument("--keep", action="store_true",
-                        help="keep the passing runs of an earlier call whose image and command are unchanged")
+                        help="keep the passing runs of an earlier call whose image and command are unchanged, "
+                        "and keep each build's object folder for the next call")
     options = parser.parse_args()
     os.chdir(ROOT)
     start = time.monotonic()
@@ -522,17 +537,30 @@ def main():
         state = dict(free=capacity, building=0, finished=0)
         waiting_builds = sorted(builds, key=lambda key: min(order[test["name"]] for test in builds[key]))
         waiting_runs = []
+        pending = {}
         lock = threading.Condition()
         workers = []
 
-        def queue_runs(members, binary):
-            for test in members:
-                if options.keep and kept(test, binary):
+        # Delete a build's objects once its runs have written their data, because the
+        # folders of all builds together fill the disk of a CI machine
+        def done_with(key):
+            if not options.keep:
+                folder = os.path.join(BUILD, "obj", build_name(key))
+                shutil.rmtree(folder, ignore_errors=True)
+                log(f"removed {folder}")
+
+        def queue_runs(key, binary):
+            pending[key] = 0
+            for test in builds[key]:
+                if options.keep and kept(test, binary, os.path.getmtime(stamp_path(key))):
                     state["finished"] += 1
                     log(f"kept  {test['name']} [{state['finished']}/{len(tests)}]")
                 else:
-                    waiting_runs.append((test, binary))
+                    waiting_runs.append((test, binary, key))
+                    pending[key] += 1
             waiting_runs.sort(key=lambda item: order[item[0]["name"]])
+            if not pending[key]:
+                done_with(key)
 
         def release(cores):
             with lock:
@@ -550,12 +578,13 @@ def main():
                     log(f"FAIL  build {build_name(key)} ({seconds:.0f} s); {log_path}")
                     failed.extend(test["name"] for test in builds[key])
                     state["finished"] += len(builds[key])
+                    done_with(key)
                 else:
                     log(f"built {build_name(key)} ({seconds:.0f} s, {cpu:.0f} s of CPU, {cores} jobs)")
-                    queue_runs(builds[key], binary)
+                    queue_runs(key, binary)
             release(cores)
 
-        def run_one(test, binary):
+        def run_one(test, binary, key):
             try:
                 reason, log_path, _, seconds = run(test, binary, options.timeout, waivers, waived)
             except Exception as error:
@@ -568,6 +597,9 @@ def main():
                 else:
                     failed.append(test["name"])
                     log(f"FAIL  {test['name']}: {reason}; {log_path} {count}")
+                pending[key] -= 1
+                if not pending[key]:
+                    done_with(key)
             release(1)
 
         def launch(target, *args):
@@ -578,10 +610,18 @@ def main():
         # Reuse unchanged builds, then build and run in the order of the test list as cores free
         for key in list(waiting_builds):
             binary = reusable(key, options.opt)
+            image = os.path.join(BUILD, "obj", build_name(key), "V" + key[0])
             if binary:
                 log(f"reused {build_name(key)}")
                 waiting_builds.remove(key)
-                queue_runs(builds[key], binary)
+                queue_runs(key, binary)
+            elif options.keep and same_image(key, options.opt) and all(
+                    kept(test, image, os.path.getmtime(stamp_path(key))) for test in builds[key]):
+                # Skip a deleted build whose runs all passed with the same image
+                waiting_builds.remove(key)
+                for test in builds[key]:
+                    state["finished"] += 1
+                    log(f"kept  {test['name']} [{state['finished']}/{len(tests)}]")
         with lock:
             while waiting_builds or waiting_runs or state["free"] < capacity:
                 # A build past the limit may take cores that no run is waiting for
@@ -593,10 +633,10 @@ def main():
                     log(f"build {build_name(key)} with {cores} jobs")
                     launch(build_one, key, cores)
                 elif state["free"] and waiting_runs:
-                    test, binary = waiting_runs.pop(0)
+                    test, binary, key = waiting_runs.pop(0)
                     state["free"] -= 1
                     log(f"run   {test['name']}")
-                    launch(run_one, test, binary)
+                    launch(run_one, test, binary, key)
                 else:
                     lock.wait()
         for worker in workers:
