@@ -201,18 +201,40 @@ def past_first_iteration(path):
     return any(indices)
 
 
+def waived_failure(line, waivers):
+    """The failure of a line as (assertion, instances, scope) when a waiver covers it, or None"""
+    match = re.search(r"Assertion failed in (\S*\.(\w+)):", line)
+    if not match:
+        return None
+    instances = waivers.get(match.group(2), (None,))[0]
+    if instances == "all" or (instances == "after-first" and past_first_iteration(match.group(1))):
+        return match.group(2), instances, match.group(1)
+    return None
+
+
+SET_ASIDE = re.compile(r"waived (\d+) failures of (\w+) \((after-first|all)\)")
+
+
 def coverage_verdict(returncode, log_path, waivers, waived):
     """The test runner's verdict, after failures of waived assertions are set aside"""
     with open(log_path, errors="replace") as f:
-        lines = [line.strip() for line in f][1:]
-    for line in lines:
-        # Waive a listed assertion in the instances that its line names
-        match = re.search(r"Assertion failed in (\S*\.(\w+)):", line)
-        instances = waivers.get(match.group(2), (None,))[0] if match else None
-        if instances == "all" or (instances == "after-first" and past_first_iteration(match.group(1))):
-            waived[match.group(2)] = waived.get(match.group(2), 0) + 1
-        elif "%Error" in line:
-            return line
+        next(f, None)
+        for line in f:
+            # Count the failures that the run set aside, while their waiver still covers them
+            match = SET_ASIDE.match(line)
+            if match:
+                count, name, instances = int(match.group(1)), match.group(2), match.group(3)
+                if waivers.get(name, (None,))[0] not in (instances, "all"):
+                    return f"{count} failures of {name} were set aside by a waiver that has changed"
+                waived[name] = waived.get(name, 0) + count
+                continue
+
+            # Waive a listed assertion in the instances that its line names
+            failure = waived_failure(line, waivers)
+            if failure:
+                waived[failure[0]] = waived.get(failure[0], 0) + 1
+            elif "%Error" in line:
+                return line.strip()
     return run_tests.verdict(returncode, log_path)
 
 
@@ -244,15 +266,32 @@ def run(test, binary, timeout, waivers, waived):
     data = os.path.join(folder, "coverage.dat")
     words = run_words(test, binary)
     start = time.monotonic()
-    with open(log_path, "w") as out:
+    with open(log_path, "w", buffering=1) as out:
         out.write("# " + shlex.join(words) + "\n")
-        out.flush()
-        try:
-            result = subprocess.run(words, stdin=subprocess.DEVNULL, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-            returncode = result.returncode
-        except subprocess.TimeoutExpired:
-            return f"timed out after {timeout:.0f} s", log_path, None, time.monotonic() - start
+        process = subprocess.Popen(words, stdin=subprocess.DEVNULL, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT)
+        expired = threading.Event()
+        timer = threading.Timer(timeout, lambda: (expired.set(), process.kill()))
+        timer.start()
+
+        # Count the failures of waived assertions in place of logging them, because they come
+        # every cycle from dozens of instances and make logs of gigabytes
+        set_aside = {}
+        for raw in process.stdout:
+            line = raw.decode(errors="replace")
+            failure = waived_failure(line, waivers) if "Assertion failed in" in line else None
+            if failure is None:
+                out.write(line)
+            elif failure[:2] in set_aside:
+                set_aside[failure[:2]][0] += 1
+            else:
+                set_aside[failure[:2]] = [1, line.split("]", 1)[0].lstrip("["), failure[2]]
+        returncode = process.wait()
+        timer.cancel()
+        for (name, instances), (count, first_time, first_scope) in sorted(set_aside.items()):
+            out.write(f"waived {count} failures of {name} ({instances}), the first at {first_time} in {first_scope}\n")
+    if expired.is_set():
+        return f"timed out after {timeout:.0f} s", log_path, None, time.monotonic() - start
     with open(os.path.join(folder, "exit_code.txt"), "w") as f:
         f.write(f"{returncode}\n")
     reason = judge(folder, returncode, waivers, waived)
