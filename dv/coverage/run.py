@@ -663,10 +663,13 @@ def main():
                     log(f"kept  {test['name']} [{state['finished']}/{len(tests)}]")
         with lock:
             while waiting_builds or waiting_runs or state["free"] < capacity:
-                # A build past the limit may take cores that no run is waiting for
-                if state["free"] and waiting_builds and (state["building"] < options.builds or not waiting_runs):
+                # Leave one core to the waiting runs, because a build that takes every free core
+                # holds them back until the last build is done. A build past the limit may take
+                # cores that no run is waiting for.
+                spare = state["free"] - (1 if waiting_runs and capacity > 1 else 0)
+                if spare > 0 and waiting_builds and (state["building"] < options.builds or not waiting_runs):
                     key = waiting_builds.pop(0)
-                    cores = min(state["free"], options.build_jobs)
+                    cores = min(spare, options.build_jobs)
                     state["free"] -= cores
                     state["building"] += 1
                     log(f"build {build_name(key)} with {cores} jobs")
