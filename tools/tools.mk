@@ -7,7 +7,15 @@ SIM_CMD = poppy sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
 
 # Tests of the same sources and options share one compiled image. The mutants
 # build copies of their own, so they compile afresh.
-SIM_TEST_CMD = $(SIM_CMD) --cache $(BUILD)/simcache
+SIM_CACHE = $(BUILD)/simcache
+
+# Clear the slow mark of each image before a test. Under load, Poppy now and
+# then writes <key>.slow beside an image and drops its .link file, and every later
+# run of that image then keeps no link and stays in its slowest form, three to
+# five times the CPU time of a linked run.
+SIM_TEST_CMD = sh -c "for mark in $(SIM_CACHE)/*.slow; do \
+  test -e \"$$mark\" || continue; rm -f \"$$mark\"; echo \"simulator cache: cleared $$mark\"; done; \
+  exec \"$$@\"" sim $(SIM_CMD) --cache $(SIM_CACHE)
 
 # Synthesis lint: refuses latches, loops, undriven and multiply driven nets
 ELAB_OPTS ?=
