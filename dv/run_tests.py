@@ -109,6 +109,12 @@ def scan_log(log):
     return failed, error, passed
 
 
+def cache_notes(log):
+    """Lines in which the simulator command reports a change to its cache"""
+    with open(log, errors="replace") as f:
+        return [line.strip() for line in f if line.startswith("simulator cache:")]
+
+
 def verdict(returncode, log):
     failed, error, passed = scan_log(log)
     if failed:
@@ -231,7 +237,7 @@ def main():
         return None
 
     # Run and report as each ends
-    passed = failed = known_failing = 0
+    passed = failed = known_failing = marks_cleared = 0
     measured = {}
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.j)) as pool:
@@ -250,6 +256,9 @@ def main():
                 reason, log, seconds, cpu = job.result()
                 if not (reason or "").startswith(("timed out", "cannot start")):
                     measured[name] = cpu
+                for note in cache_notes(log):
+                    marks_cleared += 1
+                    print(f"note: {name}: {note}", flush=True)
                 if reason is None:
                     passed += 1
                     note = ", listed as failing: trim known_failing.list" if name in known else ""
@@ -273,6 +282,8 @@ def main():
 
     if len(tests) == 0:
         print("no test ran")
+    if marks_cleared:
+        print(f"simulator cache: {marks_cleared} slow marks cleared")
     if known_failing:
         print(f"known issues: {known_failing} failing as listed")
     print(f"{passed} passed, {failed} failed")
