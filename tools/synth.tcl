@@ -67,8 +67,24 @@ foreach lef [env_list SYNTH_LEFS] {
   read_lef $lef
 }
 set keep [env_list SYNTH_KEEP]
-if {[llength $keep] > 0} {
-  set_keep_hierarchy $keep
+set apart [env_list SYNTH_KEEP_APART]
+set keep_in_place {}
+foreach unit $keep {
+  if {[lsearch -exact $apart $unit] < 0} {
+    lappend keep_in_place $unit
+  }
+}
+if {[llength $keep_in_place] > 0} {
+  set_keep_hierarchy $keep_in_place
+}
+
+# Build the units of SYNTH_KEEP_APART once, apart from their places. A whole
+# top does so by itself for its large repeated units, and a part of it that
+# holds one copy needs this to time their borders by shares as well. No
+# constant passes such a border, so the unit comes out a little larger than
+# in the top.
+if {[llength $apart] > 0} {
+  set_keep_hierarchy -ports $apart
 }
 if {[env_list SYNTH_MEMORY_MAX_BITS] ne {}} {
   set_memory_limit $::env(SYNTH_MEMORY_MAX_BITS)
