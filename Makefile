@@ -101,12 +101,17 @@ synth-%:
 	$(call SYNTH_SUMMARY,$*,$(BUILD)/synth/$*,$(or $(SYNTH_UNITS_$*),$(SYNTH_UNITS)),make synth,syn/results_$*.txt)
 
 # Synthesize one module of the inline build alone (make synth-unit-txd_l2),
-# from the same constraints, where the whole does not finish
+# from the same constraints, where the whole does not finish. The cluster keeps
+# its operand collectors and transition pipeline whole, as the tops do, and
+# builds the pipeline apart as the tops build their four copies of it, so that
+# the paths across its border are timed by shares of the period as in make synth.
+SYNTH_UNIT_KEEP_txd_cluster ?= txd_opcoll txd_xpipe
+SYNTH_UNIT_APART_txd_cluster ?= txd_xpipe
 synth-unit-%:
 	@mkdir -p $(BUILD)/synth/unit
 	@echo "synth: $* alone, log in $(BUILD)/synth/unit/$*.log"
-	$(call SYNTH,$*,$(FLIST_txd_inline_top),$(BUILD)/synth/unit/$*,)
-	$(call SYNTH_SUMMARY,$*,$(BUILD)/synth/unit/$*,,make synth-unit-$*,$(BUILD)/synth/unit/$*.txt)
+	export SYNTH_KEEP_APART='$(SYNTH_UNIT_APART_$*)'; $(call SYNTH,$*,$(FLIST_txd_inline_top),$(BUILD)/synth/unit/$*,$(SYNTH_UNIT_KEEP_$*))
+	$(call SYNTH_SUMMARY,$*,$(BUILD)/synth/unit/$*,$(SYNTH_UNIT_KEEP_$*),make synth-unit-$*,$(BUILD)/synth/unit/$*.txt)
 
 # Lay out the reduced build (syn/layout.f) as one design: synthesis of the
 # top in parts, the stock flow on ASAP7 from syn/config.mk and syn/txd.sdc with
