@@ -115,16 +115,16 @@ The first try at the resizer was ended at 6.4 GB by the machine running out of m
 
 ## Results
 
-Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The full-size figures below were measured on the build with the credit-based L2 path, steering and lane balance; the later change that takes the L2 port-open flag into a flop of the MSHR block delays only the first L2 request after reset by one cycle. They were measured before the lanes' ready queues became first-in first-out, and have not been rerun on the present build.
+Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The full-size target and progress figures below were measured on the present build, with first-in first-out ready queues in the lanes and the traffic generator's present random stream.
 
 | Figure | Result | Target | Build | Measured by |
 |---|---|---|---|---|
-| Throughput, 32K-state groups, 200-cycle DRAM | 63.95 useful steps per cycle (102.3 Gb/s) | 62.5 steps per cycle | full size | `make test ONLY=top_throughput_full TEST_TIMEOUT=3600` |
-| Throughput on the lookaside top, 200-cycle host memory | 65.86 useful steps per cycle (105.4 Gb/s), 1,219 s of CPU | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=3600` |
-| Lane utilization, regex tables that fit in L1 | 69.0% of issue slots useful (88.36 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=3600` |
-| The same with 8 groups mixed | 69.0% (88.36 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=3600` |
-| Lane utilization on the lookaside top | 73.5% of issue slots useful (94.12 steps per cycle), and 73.5% with 8 groups mixed (payload in at 49.9 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=3600` |
-| Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 73 cycles (mean 5.7) over a 100,000-cycle window with 31.9 threads resident per lane, and 75 cycles (mean 5.5) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
+| Throughput, 32K-state groups, 200-cycle DRAM | 63.82 useful steps per cycle (102.1 Gb/s) | 62.5 steps per cycle | full size | `make test ONLY=top_throughput_full TEST_TIMEOUT=5400` |
+| Throughput on the lookaside top, 200-cycle host memory | 65.90 useful steps per cycle (105.4 Gb/s), 1,789 s of CPU | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=5400` |
+| Lane utilization, regex tables that fit in L1 | 69.3% of issue slots useful (88.74 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
+| The same with 8 groups mixed | 69.0% (88.31 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
+| Lane utilization on the lookaside top | 73.5% of issue slots useful (94.10 steps per cycle), and 73.5% with 8 groups mixed (94.14 steps per cycle, payload in at 49.9 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
+| Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 72 cycles (mean 5.7) over a 100,000-cycle window with 32.0 threads resident per lane, and 90 cycles (mean 5.3) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
 | The same on one cluster, 32 threads resident per lane | 132 cycles (mean 23.0), and 137 cycles (mean 27.7) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | 1 cluster, 512 pages | `make test ONLY="top_progress la_progress"` |
 | Issue of a popped thread, oldest-first bound of 8 cycles | 11 cycles at most after its pop into a slot or join entry | bound plus 30 cycles | 1 cluster | `make test ONLY=top_starve_oldest` |
 | Warp slot loop, S0 to next S0 without a switch-out | 6 cycles at least | 6 cycles | 1 cluster | `make test ONLY=cluster_same_line` |
@@ -144,9 +144,9 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Layout of the reduced build, `txd_egress_inline` alone | 28,959 cells, 45.1% utilization; setup slack +1,220.8 and +1,426.4 ps, hold +44.4 and +9.4 ps, no DRC violation, routed netlist proved equivalent, 18.4 minutes | 2,500 ps at both corners | reduced | `make pnr-txd_egress_inline` |
 | Layout of the reduced build, `txd_opcoll` alone | 21,122 cells, 44.7% utilization; setup slack +1,080.0 and +1,446.1 ps, hold +57.2 and +19.0 ps, no DRC violation, routed netlist proved equivalent, 5.4 minutes | 2,500 ps at both corners | reduced | `make pnr-txd_opcoll` |
 
-The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 48.1% stepped, 1.9% missed in the L1, 9.5% lost a bank, 9.3% empty beside a ready thread, 24.9% empty because the lane's thread is in another warp, 5.6% parked on a miss, 0.8% otherwise. A thread steps every 11.9 cycles, with 6.44 threads resident per lane (lane means from 5.94 to 6.96, standard deviation 0.40). The L2 takes 2.00 lookups per cycle, of which 94.0% hit, 0.2% merge into a pending read and 5.8% miss, and the DRAM reads 0.0018 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 49.4 cycles: 3.4 waiting for the L2 request, 41.0 in the L2 (5.9 to enter the bank, 18.2 in it, 16.9 back to the fill) and 5.0 from the fill to the wake. One answered by DRAM takes 248.1 cycles (3.0, 240.1 and 5.0). The L1 MSHRs are 29.2 of 32 open on average, 2.25 of them not yet sent. The payload buffer holds 85.4% of its pages in scan and 11.9% pending behind a segment of the same flow, and the input is held 47.6% of the cycles.
+The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 48.0% stepped, 1.9% missed in the L1, 9.1% lost a bank, 9.1% empty beside a ready thread, 24.6% empty because the lane's thread is in another warp, 6.2% parked on a miss, 1.2% otherwise. A thread steps every 11.7 cycles, with 6.43 threads resident per lane (lane means from 5.83 to 7.07, standard deviation 0.54). The L2 takes 1.99 lookups per cycle, of which 93.8% hit, 0.2% merge into a pending read and 6.0% miss, and the DRAM reads 0.0019 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 48.7 cycles: 3.4 waiting for the L2 request, 40.3 in the L2 (5.8 to enter the bank, 17.9 in it, 16.6 back to the fill) and 5.0 from the fill to the wake. One answered by DRAM takes 248.1 cycles (2.9, 240.2 and 5.0). The L1 MSHRs are 28.9 of 32 open on average, 2.19 of them not yet sent. The payload buffer holds 86.3% of its pages in scan and 11.0% pending behind a segment of the same flow, and the input is held 47.9% of the cycles.
 
-In `top_utilization_full` the slots split into 69.0% stepped, 3.4% lost a bank, 4.4% empty beside a ready thread, 17.0% empty because the lane's thread is in another warp, 5.4% waiting for a window and 0.8% otherwise. A thread steps every 9.0 cycles with 6.39 threads resident per lane (6.09 to 6.72, standard deviation 0.22), 94.5% of the steps are served by the hot-row table, and the input is held 27.9% of the cycles because the payload buffer is full.
+In `top_utilization_full` the slots split into 69.3% stepped, 3.4% lost a bank, 4.3% empty beside a ready thread, 16.8% empty because the lane's thread is in another warp, 5.6% waiting for a window and 0.6% otherwise. A thread steps every 9.0 cycles with 6.39 threads resident per lane (6.08 to 6.72, standard deviation 0.23), 94.5% of the steps are served by the hot-row table, and the input is held 27.9% of the cycles because the payload buffer is full. In `top_utilization_mix_full` 68.7% of the slots stepped and 0.3% missed in the L1, 16.8% are empty because the lane's thread is in another warp, 5.0% beside a ready thread and 4.6% lost a bank, with 6.38 threads resident per lane (6.26 to 6.51) and the input held 28.5% of the cycles.
 
 The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
@@ -156,15 +156,15 @@ The progress tests time every thread from the cycle it enters its lane's ready F
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
-- Lane utilization is missed on the inline top: `top_utilization_full` gives 69.0% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.0% as well. With 6.4 threads resident per lane and the payload buffer full, 17.0% of the slots are empty because the lane's thread is in another warp and 5.4% wait for a window. This is the miss after the steering, hold and lane balance design and the credit-based L2 path, which raised the figure from 67.7%.
+- Lane utilization is missed on the inline top: `top_utilization_full` gives 69.3% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.0%. With 6.4 threads resident per lane and the payload buffer full, 16.8% of the slots are empty because the lane's thread is in another warp and 5.6% wait for a window. The steering, hold and lane balance design and the credit-based L2 path raised the figure from 67.7% to 69.0% before the ready queues became first-in first-out.
 - `.ci/run` takes 74 minutes on eight cores, against the half-hour aim. The tests alone take 45 minutes (21,046 s of CPU), the longest being `top_counters_stall` (902 s of CPU), and each simulator run started with one thread uses about 1.3 cores.
-- The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.59 useful steps per cycle, 41.6% and 41.2% of the issue slots useful in the last run).
+- The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.61 useful steps per cycle, 43.2% and 41.2% of the issue slots useful in the last run of `make test ONLY="top_throughput top_utilization top_utilization_mix"`).
 - Neither top meets the 2,500 ps clock in the layout estimate of `make synth`, on one-level wire paths into and out of the transition pipeline. Both tops were synthesized from the same RTL. The inline top misses by 64 ps on the hot-row arbiter's served lanes into the pipeline (`lane_served_r` to `i_hot_served`), by 19 ps on the MSHR wake register out of it (`wake_r` to `o_wake`) and by 14 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`). The lookaside top misses on the same three paths, by 26, 17 and 14 ps. An earlier synthesis of the inline top on the merged build, before the MSHR block took the L2's port-open flag into a flop of its own, missed by 92 ps on that flag (`init_done_r` to `i_l2_req_open`). The per-unit border report of the results files times every border bit over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -632 ps on the operand collector's border), and the layout estimate is the figure to meet. The routable register-file tiles that replaced `fakeregfile_128x64` raise the macro count of the inline top from 8,052 to 15,852 and its macro area from 1.71 to 2.21 mm2, and the L2 grows from 98,091 to 120,933 flops with its input and response queues (`syn/results_txd_*.txt` list each unit before and after). `make synth-unit-txd_cluster` synthesizes one cluster alone with its transition pipeline built apart, as the tops build it. On the present RTL it misses by 24.5 ps on the wake path and meets both hot-row paths, which therefore miss only at the scale of the whole top.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
 - Coverage is listed as a known failure (`make coverage`): one call over the whole of `dv/coverage/tests.list`, both tops and the unit testbenches, did not pass. `la_cov_random` fails in Verilator, whose constraint solver leaves three draws of the traffic class unsolved that the simulator solves (the test passes in `make test`), and `la_oversize_desc` was still running after an hour, slowed by the messages of waived assertions. The other 66 runs reach 98.9% of the lines, 98.0% of the branches and all 9 cover points.
 - `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and none of them has been tried. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
 - `make gate-equiv` fails on the L2 part of the reduced build: the equivalence checker ended undecided (no register pairing found within 2,400 s and 7 GB). The glue and the other ten parts are proved equivalent, and `make gate-sim` passes its three tests on the joined netlist from unknown initial values. These figures are of the netlist from before the L2 tag arrays and the link arrays of the ingress and payload buffer moved into macros. On the present netlist only `make gate-equiv-txd_l2` was rerun, with 1,740 s of wall time (`EQUIV_WALL_S=1740`), and it ended undecided again (exit 2, no relation between the registers found, 5.5 GB at most). The glue, the other parts and `make gate-sim` have not been rerun on it.
-- The accounting of the lookaside top prints a payload held in the block above the buffer's 512 KiB (673 KiB in `la_utilization_full`) and gives no pages by state, because its page bookkeeping does not add up on that top. The inline top's accounting is not affected.
+- The accounting of the lookaside top prints a payload held in the block above the buffer's 512 KiB (672 KiB in `la_utilization_full`) and gives no pages by state, because its page bookkeeping does not add up on that top. The inline top's accounting is not affected.
 - On a loaded machine the simulator can restart a long run after an internal fault, which makes that run several times slower.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
