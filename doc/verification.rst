@@ -327,7 +327,7 @@ These tests run on both tops. ``top_hot_load_rewrite`` runs on the inline top on
 Target tests
 ------------
 
-The targets are measured at full size (four clusters of 32 lanes, 1 MiB of L2, 8,192 contexts and 2,048 pages) on both variants by the tests of ``dv/top/txd_test_perf.svh``, which read the statistics counters over AXI4-Lite at the edges of the window. ``top_throughput``, ``top_utilization`` and ``top_utilization_mix`` in ``dv/top/test.list`` shorten the warm-up to 2,000 cycles and the window to 3,000, so their figures are taken while the block still fills and claim nothing. The full-length runs, 20,000 cycles of warm-up and a 100,000-cycle window, are listed in ``dv/top/full.list`` for the inline top and in ``dv/lookaside/full.list`` for the lookaside top. They run only when named (``make test ONLY=la_throughput_full TEST_TIMEOUT=3600``) and take 15 to 20 minutes each. A target is claimed only from them.
+The targets are measured at full size (four clusters of 32 lanes, 1 MiB of L2, 8,192 contexts and 2,048 pages) on both variants by the tests of ``dv/top/txd_test_perf.svh``, which read the statistics counters over AXI4-Lite at the edges of the window. ``top_throughput``, ``top_utilization`` and ``top_utilization_mix`` in ``dv/top/test.list`` shorten the warm-up to 2,000 cycles and the window to 3,000, so their figures are taken while the block still fills and claim nothing. The full-length runs, 20,000 cycles of warm-up and a 100,000-cycle window, are listed in ``dv/top/full.list`` for the inline top and in ``dv/lookaside/full.list`` for the lookaside top. They run only when named (``make test ONLY=la_throughput_full TEST_TIMEOUT=3600``) and took 13 to 29 minutes each in the last runs, three at a time on the shared machine. A target is claimed only from them.
 
 The traffic and memory are those of the Performance conditions section of the specification. The generator draws each segment's flow from 2,048 flows and its length evenly from 64 to 1,500 bytes, and plants whole rule strings so that the planted bytes stay at 1% of all bytes made. A segment takes as many strings as the bytes owed so far cover, and one more with a chance in proportion to what remains, and its strings never overlap. The throughput groups are built by ``dv/tests/dfa_build.py`` from 960 content rules each (``dv/tests/cases/throughput.json``), and the builder refuses a group outside 31,000 to 34,000 states. At the end of the window each test prints the traffic made in it and fails when the planted bytes lie outside 0.9% to 1.1% of the window's bytes, when a segment lies outside 64 to 1,500 bytes, when the flows of the window are fewer than 95% of those expected from 2,048, or, for the throughput tests, when a group's state count in ``groups.txt`` lies outside the range.
 
@@ -346,6 +346,8 @@ Every target test fails when no segment is completed (a packet released on the i
 
 Both variants scan the same tables and the same traffic, and report the same figures. On the lookaside top the traffic is posted as descriptors to rings of 1,024 entries. The host memory model answers reads after 200 cycles at one beat a cycle with no stalls, the host returns completion entries every 16 records, and half of the payloads start at a random byte offset. There the payload held is counted from the DMA read of a payload line to the write of its segment record.
 
+The figures below are from one call of ``make test J=3 TEST_TIMEOUT=5400`` that named the six tests and the two full-size progress tests. ``top_utilization_full`` and ``top_utilization_mix_full`` miss the target and are listed in ``dv/known_failing.list``.
+
 .. list-table:: Target figures, 100,000-cycle window at full size
    :header-rows: 1
    :widths: 28 44 28
@@ -354,22 +356,22 @@ Both variants scan the same tables and the same traffic, and report the same fig
      - Measured
      - Target
    * - ``top_throughput_full``
-     - 63.95 useful steps per cycle (102.3 Gb/s)
+     - 63.82 useful steps per cycle (102.1 Gb/s)
      - 62.5 (100 Gb/s)
    * - ``la_throughput_full``
-     - 65.86 useful steps per cycle (105.4 Gb/s)
+     - 65.90 useful steps per cycle (105.4 Gb/s)
      - 62.5 (100 Gb/s)
    * - ``top_utilization_full``
-     - 69.0% of issue slots useful (88.36 steps per cycle)
+     - 69.3% of issue slots useful (88.74 steps per cycle)
      - 70%
    * - ``la_utilization_full``
-     - 73.5% of issue slots useful (94.12 steps per cycle)
+     - 73.5% of issue slots useful (94.10 steps per cycle)
      - 70%
    * - ``top_utilization_mix_full``
-     - 69.0% with 8 groups mixed
+     - 69.0% with 8 groups mixed (88.31 steps per cycle)
      - 70%
    * - ``la_utilization_mix_full``
-     - 73.5% with 8 groups mixed
+     - 73.5% with 8 groups mixed (94.14 steps per cycle)
      - 70%
 
 Progress is measured by monitors bound to the ports of every lane queue and warp scheduler (``dv/top/txd_ready_wait_mon.sv`` and ``dv/top/txd_issue_mon.sv``, in the file lists ``dv/top/files_full.f``, ``dv/lookaside/files_full.f``, ``dv/top/files_progress.f`` and ``dv/lookaside/files_progress.f``). A wait starts in the cycle a thread enters its lane's ready FIFO, as a loser, from a switched-out slot, on a wake-up or with a new window, and ends in the first cycle its lane issues it from a warp slot. A wait over 4,096 cycles fails the test, and so does a wait that is still open after 4,096 cycles. The lane monitors also count the resident threads of each lane from its thread creations and credit returns. The scheduler's pick output also offers a few lanes whose thread has already left the slot and does not issue. Such offers close no wait, and the issues that the monitors count must stay within 2% of CNT[5]. Each progress test prints the longest and mean wait, a histogram of the waits in powers of two, and the share of lane-cycles with at least 24 resident threads.
@@ -475,7 +477,7 @@ The table gives the longest ready wait of each run, the longest wait of a ready 
      - not measured
      - not measured
 
-``make test ONLY="top_progress_full la_progress_full"`` passed on both tops at full size (919 and 1,365 seconds), with every packet and event of the drain checked. In the 100,000-cycle window of ``top_progress_full`` 1,597,969 waits closed, the longest of 73 cycles (mean 5.7), with 31.9 threads resident per lane on average and at least 24 in every lane-cycle. Its histogram in cycles was 0-7: 1,243,156, 8-15: 342,365, 16-31: 10,743, 32-63: 1,681 and 64-127: 24, and the longest wait of the whole run was 75 cycles. In ``la_progress_full`` 1,386,035 waits closed in the window, the longest of 75 cycles (mean 5.5), with 32.0 threads resident per lane, 4,399 records that filled the completion ring, and a histogram of 1,154,152, 221,325, 10,011, 539 and 8 in the same bins.
+``make test J=3 TEST_TIMEOUT=5400 ONLY="top_progress_full la_progress_full"``, run with the four throughput and utilization tests of each top, passed on both tops at full size (808 and 1,430 seconds), with every packet and event of the drain checked. In the 100,000-cycle window of ``top_progress_full`` 1,601,178 waits closed, the longest of 72 cycles (mean 5.7), with 32.0 threads resident per lane on average and at least 24 in every lane-cycle. Its histogram in cycles was 0-7: 1,243,315, 8-15: 346,382, 16-31: 10,012, 32-63: 1,439 and 64-127: 30, and the longest wait of the whole run was also 72 cycles. In ``la_progress_full`` 1,286,285 waits closed in the window, the longest of 90 cycles (mean 5.3), with 32.0 threads resident per lane, 4,356 records that filled the completion ring, and a histogram of 1,108,725, 171,033, 6,031, 481 and 15 in the same bins. The longest wait from a pop out of the ready FIFO to the first issue was 67 cycles on the inline top and 53 on the lookaside top.
 
 ``top_random_1`` to ``top_random_4`` send constrained-random traffic (``dv/top/txd_traffic.svh``) on fixed seeds, and ``top_counters_all`` checks every statistics counter against the reference model and the testbench's own counts. ``la_random_1`` to ``la_random_4`` send the same traffic to the lookaside top, with a host profile drawn every 40 segments, from a fast host to a slow one. A malformed segment becomes a descriptor whose payload read fails, and an oversize one becomes, in turn, a length error and a descriptor of 65,535 bytes. Two descriptor reads and one record write fail as well. Before the record write fails, the test lets the completion ring drain, and eight segments later it sets the ring up again, as the interface document advises. The record that failed is checked as the W channel carried it.
 
