@@ -3,9 +3,11 @@
 #
 # Usage: eqcheck.sh TOP FILE_LIST NETLIST FOLDER LIBS...
 # EQCHECK_HINTS may name the folder of synthesis stages of the netlist, which
-# the checker takes as hints, and EQCHECK_BLACKBOX the modules that both sides
-# leave as black boxes. The checker refuses inputs in its working folder and paths through symbolic
-# links, so it runs in the real path of FOLDER with its inputs in FOLDER/in.
+# the checker takes as hints, EQCHECK_BLACKBOX the modules that both sides
+# leave as black boxes, and EQCHECK_PARAMETERS the top's parameters
+# (NAME=VALUE) that synthesis was given. The checker refuses inputs in its
+# working folder and paths through symbolic links, so it runs in the real path
+# of FOLDER with its inputs in FOLDER/in.
 
 set -euo pipefail
 
@@ -28,6 +30,9 @@ for lib in "${libs[@]}"; do
 done
 for module in ${EQCHECK_BLACKBOX:-}; do
   ref_options+=(--blackbox "$module")
+done
+for parameter in ${EQCHECK_PARAMETERS:-}; do
+  ref_options+=(-G "$parameter")
 done
 gatesyn ref --top "$top" --ignore-assertions "${ref_options[@]}" \
   --findings "$folder/findings.txt" -o "$folder/in/ref.v" -f "$file_list" \

@@ -96,6 +96,9 @@ set_design_rules -same_polarity
 foreach module [env_list SYNTH_BLACKBOX] {
   lappend rtl_options -blackbox $module
 }
+foreach parameter [env_list SYNTH_PARAMETERS] {
+  lappend rtl_options -parameter $parameter
+}
 read_rtl -top $top -ignore_assertions {*}$rtl_options {*}$rtl_files
 foreach sdc [env_list SYNTH_SDC] {
   read_sdc $sdc

@@ -30,6 +30,9 @@ FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS ?= 4
 
+# Parameters of the top, NAME=VALUE, for synthesis and its reference
+SYNTH_PARAMETERS ?=
+
 # Effort of the build, from 0 to 4 (empty for the tool's default)
 SYNTH_EFFORT ?=
 
@@ -66,7 +69,7 @@ SYNTH = test -z '$(SYNTH_MACROS_MISSING)' \
   SYNTH_SDC='$(SYNTH_SDC)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
   SYNTH_KEEP='$(4)' SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
   SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_DEFINES='$(SYNTH_DEFINES)' \
-  SYNTH_BORDERS=$(SYNTH_BORDERS) \
+  SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' SYNTH_BORDERS=$(SYNTH_BORDERS) \
   gatesyn tools/synth.tcl $(1) $(2) $(3) > $(3).log 2>&1 \
   || { tail -n 30 $(3).log; exit 1; }
 
@@ -90,7 +93,7 @@ EQUIV_WALL_S ?= 1800
 EQUIV_THREADS ?= 4
 EQUIV_RSS_GB ?= 8
 EQUIV = EQCHECK_WALL_S=$(EQUIV_WALL_S) EQCHECK_THREADS=$(EQUIV_THREADS) EQCHECK_RSS_GB=$(EQUIV_RSS_GB) \
-  EQCHECK_HINTS=$(5) \
+  EQCHECK_HINTS=$(5) EQCHECK_PARAMETERS='$(SYNTH_PARAMETERS)' \
   tools/eqcheck.sh $(1) $(2) $(3) $(4) $(SYNTH_LIBS)
 
 # Equivalence as above, with the modules of $(6) left as black boxes
