@@ -5,9 +5,11 @@
 # EQCHECK_HINTS may name the folder of synthesis stages of the netlist, which
 # the checker takes as hints, EQCHECK_BLACKBOX the modules that both sides
 # leave as black boxes, and EQCHECK_PARAMETERS the top's parameters
-# (NAME=VALUE) that synthesis was given. The checker refuses inputs in its
-# working folder and paths through symbolic links, so it runs in the real path
-# of FOLDER with its inputs in FOLDER/in.
+# (NAME=VALUE) that synthesis was given. EQCHECK_OPEN_X=1 lets the netlist
+# take any value where the RTL leaves one open (x), which the pass line then
+# names. The checker refuses inputs in its working folder and paths through
+# symbolic links, so it runs in the real path of FOLDER with its inputs in
+# FOLDER/in.
 
 set -euo pipefail
 
@@ -45,6 +47,10 @@ if [ -n "${EQCHECK_HINTS:-}" ]; then
 fi
 
 # Write the job
+golden_x=free
+if [ "${EQCHECK_OPEN_X:-0}" = 1 ]; then
+  golden_x=dont_care
+fi
 quoted_libs=$(printf "'%s', " "${libs[@]}")
 cat > "$folder/job.yaml" <<JOB
 input_paths:
@@ -54,7 +60,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${quoted_libs%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['i_clk']
 budget_wall_s: ${EQCHECK_WALL_S:-1800}

@@ -88,12 +88,15 @@ LAYOUT = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   > $(3).log 2>&1 || { tail -n 40 $(3).log; exit 1; }
 
 # Equivalence of netlist $(3) of top $(1) with its RTL from file list $(2),
-# checked in folder $(4), with the synthesis stages of $(5) as hints
+# checked in folder $(4), with the synthesis stages of $(5) as hints.
+# EQUIV_OPEN_X=1 lets the netlist take any value where the RTL leaves one
+# open (x).
 EQUIV_WALL_S ?= 1800
 EQUIV_THREADS ?= 4
 EQUIV_RSS_GB ?= 8
+EQUIV_OPEN_X ?= 0
 EQUIV = EQCHECK_WALL_S=$(EQUIV_WALL_S) EQCHECK_THREADS=$(EQUIV_THREADS) EQCHECK_RSS_GB=$(EQUIV_RSS_GB) \
-  EQCHECK_HINTS=$(5) EQCHECK_PARAMETERS='$(SYNTH_PARAMETERS)' \
+  EQCHECK_HINTS=$(5) EQCHECK_PARAMETERS='$(SYNTH_PARAMETERS)' EQCHECK_OPEN_X=$(EQUIV_OPEN_X) \
   tools/eqcheck.sh $(1) $(2) $(3) $(4) $(SYNTH_LIBS)
 
 # Equivalence as above, with the modules of $(6) left as black boxes
