@@ -76,6 +76,14 @@ cd "$folder"
 rc=0
 eqcheck --config job.yaml > eqcheck.log 2>&1 || rc=$?
 grep -h "Verdict" eqcheck.log | sed "s/^.*Verdict: /eqcheck: $top: /" || true
+
+# Report the time and memory of the run
+if [ -f report.json ]; then
+  python3 -c "import json, sys; r = json.load(open('report.json')).get('resources'); \
+print('eqcheck: %s: %.0f s, %.0f s of CPU, %.2f GB at most' % (sys.argv[1], \
+r['wall_s'], r['cpu_s'], r['peak_rss_mb'] / 1024))" "$top" \
+    || echo "eqcheck: $top: no run time or memory in report.json"
+fi
 if [ "$rc" -ne 0 ]; then
   tail -n 20 eqcheck.log
   echo "eqcheck: $top: FAILED (exit $rc)"
