@@ -146,16 +146,29 @@ pnr-synth-% $(PNR)/parts/%/netlist.v $(PNR)/glue/%/netlist.v: SYNTH_BORDERS = 0
 
 # The whole top is synthesized in parts, because its flat build passed 8 GB:
 # each unit alone, PNR_SYNTH_J at a time, the cluster around its operand
-# collector and transition pipeline as black boxes, and the top's glue around
-# the units. The parts are joined into one netlist, which is laid out as one
-# design. The one cluster and its pipeline take their default parameters, so
-# the override of them is dropped from the joined netlist.
-PNR_PARTS_txd_inline_top ?= txd_xpipe txd_l2 txd_cluster txd_opcoll txd_match txd_payload_buf \
-  txd_fcm txd_ingress txd_ctrl txd_axi_master txd_egress_inline
+# collector and transition pipeline as black boxes, the L2 around its banks,
+# and the top's glue around the units. The parts are joined into one netlist,
+# which is laid out as one design. The one cluster and its pipeline take their
+# default parameters, and the bank is built with the port width that the L2
+# gives it, so the override of them is dropped from the joined netlist.
+PNR_PARTS_txd_inline_top ?= txd_xpipe txd_l2 txd_l2_bank txd_cluster txd_opcoll txd_match \
+  txd_payload_buf txd_fcm txd_ingress txd_ctrl txd_axi_master txd_egress_inline
 PNR_BOXES_txd_inline_top ?= txd_ingress txd_payload_buf txd_fcm txd_cluster txd_match txd_l2 \
   txd_axi_master txd_ctrl txd_egress_inline
 PNR_BOXES_txd_cluster ?= txd_opcoll txd_xpipe
 PNR_SYNTH_J ?= 1
+
+# The L2 is built and checked around its banks, because the equivalence
+# checker found no register pairing in the whole L2. The reduced build's three
+# requesters take a port index of 2 bits.
+PNR_BOXES_txd_l2 ?= txd_l2_bank
+PNR_PARAMETERS_txd_l2_bank ?= PORT_W=2
+
+# The L2 reads a requester's response room at the port index that a bank
+# returns, and the RTL leaves that read open (x) at index 3. With the banks as
+# black boxes the index can take any value, so the L2's proof lets the
+# netlist take any value where the RTL leaves one open.
+PNR_OPEN_X_txd_l2 ?= 1
 
 pnr-synth-%:
 	@mkdir -p $(PNR)/$*/synth
@@ -163,6 +176,7 @@ pnr-synth-%:
 	  @echo "pnr: synthesis of $*, log in $(PNR)/$*/synth.log")
 	$(if $(PNR_PARTS_$*),,$(call SYNTH_STAGED,$*,$(PNR_FLIST),$(PNR)/$*/synth,,$(PNR)/$*/stages))
 
+$(PNR)/parts/%/netlist.v: SYNTH_PARAMETERS = $(PNR_PARAMETERS_$*)
 $(PNR)/parts/%/netlist.v:
 	@mkdir -p $(PNR)/parts
 	@echo "pnr: synthesis of $* alone, log in $(PNR)/parts/$*.log"
@@ -173,7 +187,7 @@ $(PNR)/glue/%/netlist.v:
 	@echo "pnr: synthesis of the glue of $*, log in $(PNR)/glue/$*.log"
 	$(call SYNTH_BOXED,$*,$(PNR_FLIST),$(PNR)/glue/$*,,$(PNR_BOXES_$*))
 
-PNR_DROP_PARAMETERS = sed 's/^\( *txd_\(cluster\|xpipe\)\) \#(.*) /\1 /'
+PNR_DROP_PARAMETERS = sed 's/^\( *txd_\(cluster\|xpipe\|l2_bank\)\) \#(.*) /\1 /'
 
 pnr-join-%:
 	@$(MAKE) --no-print-directory -j $(PNR_SYNTH_J) \
@@ -236,8 +250,9 @@ gate-sim: $(GATE_NETLIST) $(BUILD)/gate/cells.f
 	$(PYTHON) dv/run_tests.py -j $(GATE_J) --timeout $(GATE_TIMEOUT) --sim '$(GATE_SIM_CMD)' --only $(GATE_TESTS)
 
 # Prove the parts of that netlist equal to their RTL: the top's glue with the
-# units as black boxes, and each unit alone (gate-equiv-txd_l2). Each proof
-# runs, and the target fails if any of them fails.
+# units as black boxes, and each unit alone (gate-equiv-txd_ctrl) with the
+# parts below it as black boxes. Each proof runs, and the target fails if any
+# of them fails.
 gate-equiv:
 	@$(MAKE) --no-print-directory -k gate-equiv-glue $(addprefix gate-equiv-,$(PNR_PARTS_txd_inline_top))
 
@@ -246,6 +261,8 @@ gate-equiv-glue: $(PNR)/glue/txd_inline_top/netlist.v
 	$(PNR_DROP_PARAMETERS) $< > $(GATE)/equiv/glue.v
 	$(call EQUIV_BOXED,txd_inline_top,$(PNR_FLIST),$(GATE)/equiv/glue.v,$(GATE)/equiv/glue,,$(PNR_BOXES_txd_inline_top))
 
+gate-equiv-%: SYNTH_PARAMETERS = $(PNR_PARAMETERS_$*)
+gate-equiv-%: EQUIV_OPEN_X = $(or $(PNR_OPEN_X_$*),0)
 gate-equiv-%: $(PNR)/parts/%/netlist.v
 	@mkdir -p $(GATE)/equiv
 	$(PNR_DROP_PARAMETERS) $< > $(GATE)/equiv/$*.v
