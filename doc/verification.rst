@@ -125,7 +125,116 @@ The interface has no register that reads the free page count, so the page tests 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gate`` checks the netlist of the reduced build of ``syn/layout.f`` (one cluster of 8 lanes, a 128 KiB L2, 256 pages, 256 contexts and a pending-flow table of 512 entries), the netlist that ``make pnr`` lays out. Each unit of the top is synthesized alone, the cluster around its operand collector and transition pipeline, and the top's glue around the units, and the netlists are joined in ``build/gate/txd_inline_top.v``. The equivalence checker proves each part equal to its RTL, with the units below it as black boxes on both sides, so the glue of about 160 cells between the units is checked too. The tests ``gate_smoke``, ``gate_table_err`` and ``gate_version`` of ``dv/gate/full.list`` then run on the joined netlist, with the platform's cell models and the macro models of ``rtl/lib/macros``. The testbench needs only the sizes of ``syn/layout_sizes.f`` to run at 8 lanes. Every flop of the netlist starts at x. ``dv/gate/txd_gate_known.sv`` is bound into the top and fails the run if a valid, ready or interrupt output is unknown at any edge after the first one in reset. The ``gate_rtl_*`` runs of the same list check the testbench and that check on the RTL at the same size.
+``make gate`` checks the netlist of the reduced build of ``syn/layout.f`` (one cluster of 8 lanes, a 128 KiB L2, 256 pages, 256 contexts and a pending-flow table of 512 entries), the netlist that ``make pnr`` lays out. Each unit of the top is synthesized alone, the cluster around its operand collector and transition pipeline, the L2 around its eight banks, and the top's glue around the units, and the netlists are joined in ``build/gate/txd_inline_top.v``. The bank is synthesized once, with the 2-bit port index of the reduced build's three L2 requesters (``PORT_W=2``), and the joined netlist instantiates it eight times.
+
+``make gate-equiv`` proves each part equal to its RTL, with the parts below it as black boxes on both sides, so the glue of about 160 cells between the units and the L2's queues and crossbars around its banks are checked too. Each part also has a target of its own, such as ``make gate-equiv-txd_l2_bank`` or ``make gate-equiv-glue``. The L2's proof takes a value that the RTL leaves open as any value the netlist gives it (``PNR_OPEN_X_txd_l2`` in the Makefile), and its pass line says so. The L2 reads a requester's response room at the port index that a bank returns, and the RTL leaves that read open at index 3, past the last requester. A bank never returns that index, but with the banks as black boxes the checker cannot know it. With the open value held to every value, the L2's proof ended without an answer (no relation between the registers found, 1,529 s, 2.1 GB). Every other part is proved in that stricter form.
+
+``make gate-sim`` runs the tests ``gate_smoke``, ``gate_table_err`` and ``gate_version`` of ``dv/gate/full.list`` on the joined netlist, with the platform's cell models and the macro models of ``rtl/lib/macros``. The testbench needs only the sizes of ``syn/layout_sizes.f`` to run at 8 lanes. Every flop of the netlist starts at x. ``dv/gate/txd_gate_known.sv`` is bound into the top and fails the run if a valid, ready or interrupt output is unknown at any edge after the first one in reset. The ``gate_rtl_*`` runs of the same list check the testbench and that check on the RTL at the same size.
+
+The last runs were on the netlist that ``make pnr-synth-txd_inline_top`` builds from the present RTL, 1,272,456 cells with 305,952 flops and 2,160 macros. The three tests passed, one at a time, in 91, 281 and 701 seconds (1,059 seconds of CPU), with every control output known from the first edge after reset. The proofs below were run by their own targets on two cores, one at a time or two side by side, each on one thread but ``txd_l2_bank`` and ``txd_egress_inline`` on two, so their wall times include waiting for a core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 10 12 12 12 20
+
+   * - Part (``make gate-equiv-PART``)
+     - Cells
+     - Flops
+     - Result
+     - Wall time
+     - CPU time
+     - Peak memory
+   * - ``glue``
+     - 161
+     - 2
+     - proved
+     - 4 s
+     - 4 s
+     - 0.16 GB
+   * - ``txd_xpipe``
+     - 354,567
+     - 82,126
+     - proved
+     - 1,525 s
+     - 1,109 s
+     - 5.16 GB
+   * - ``txd_l2``
+     - 106,379
+     - 30,455
+     - proved, open values as any value
+     - 156 s
+     - 100 s
+     - 2.22 GB
+   * - ``txd_l2_bank``, one for 8 banks
+     - 28,649
+     - 7,655
+     - proved
+     - 28 s
+     - 19 s
+     - 0.70 GB
+   * - ``txd_cluster``
+     - 94,510
+     - 13,473
+     - proved
+     - 165 s
+     - 118 s
+     - 1.93 GB
+   * - ``txd_opcoll``, one for 8 lanes
+     - 12,375
+     - 3,192
+     - proved
+     - 12 s
+     - 11 s
+     - 0.36 GB
+   * - ``txd_match``
+     - 124,600
+     - 26,464
+     - proved
+     - 380 s
+     - 290 s
+     - 3.16 GB
+   * - ``txd_payload_buf``
+     - 46,787
+     - 9,859
+     - proved
+     - 60 s
+     - 57 s
+     - 1.27 GB
+   * - ``txd_fcm``
+     - 76,856
+     - 19,270
+     - proved
+     - 222 s
+     - 152 s
+     - 2.25 GB
+   * - ``txd_ingress``
+     - 21,221
+     - 4,841
+     - proved
+     - 30 s
+     - 29 s
+     - 0.67 GB
+   * - ``txd_ctrl``
+     - 67,895
+     - 16,947
+     - proved
+     - 174 s
+     - 125 s
+     - 1.94 GB
+   * - ``txd_axi_master``
+     - 28,768
+     - 8,891
+     - proved
+     - 26 s
+     - 23 s
+     - 0.62 GB
+   * - ``txd_egress_inline``
+     - 22,520
+     - 6,848
+     - proved
+     - 21 s
+     - 21 s
+     - 0.62 GB
 
 Unit testbenches
 ----------------
