@@ -131,7 +131,7 @@ Gate-level runs
 
 ``make gate-sim`` runs the tests ``gate_smoke``, ``gate_table_err`` and ``gate_version`` of ``dv/gate/full.list`` on the joined netlist, with the platform's cell models and the macro models of ``rtl/lib/macros``. The testbench needs only the sizes of ``syn/layout_sizes.f`` to run at 8 lanes. Every flop of the netlist starts at x. ``dv/gate/txd_gate_known.sv`` is bound into the top and fails the run if a valid, ready or interrupt output is unknown at any edge after the first one in reset. The ``gate_rtl_*`` runs of the same list check the testbench and that check on the RTL at the same size.
 
-The last runs were on the netlist that ``make pnr-synth-txd_inline_top`` builds from the present RTL, 1,272,456 cells with 305,952 flops and 2,160 macros. The three tests passed, one at a time, in 91, 281 and 701 seconds (1,059 seconds of CPU), with every control output known from the first edge after reset. The proofs below were run by their own targets on two cores, one at a time or two side by side, each on one thread but ``txd_l2_bank`` and ``txd_egress_inline`` on two, so their wall times include waiting for a core.
+The last run of ``make gate`` was on the netlist that ``make pnr-synth-txd_inline_top`` builds from the present RTL, 1,272,456 cells with 305,952 flops and 2,160 macros. It ran on two cores with ``GATE_J=1`` and ``EQUIV_THREADS=2`` and passed in 46 minutes. The three tests passed, one at a time, in 50, 237 and 691 seconds (951 seconds of CPU), with every control output known from the first edge after reset. The proofs ran one after another, with these figures.
 
 .. list-table::
    :header-rows: 1
@@ -149,92 +149,92 @@ The last runs were on the netlist that ``make pnr-synth-txd_inline_top`` builds 
      - 2
      - proved
      - 4 s
-     - 4 s
-     - 0.16 GB
+     - 3 s
+     - 0.19 GB
    * - ``txd_xpipe``
      - 354,567
      - 82,126
      - proved
-     - 1,525 s
-     - 1,109 s
-     - 5.16 GB
+     - 955 s
+     - 965 s
+     - 5.31 GB
    * - ``txd_l2``
      - 106,379
      - 30,455
      - proved, open values as any value
-     - 156 s
-     - 100 s
-     - 2.22 GB
+     - 98 s
+     - 105 s
+     - 2.23 GB
    * - ``txd_l2_bank``, one for 8 banks
      - 28,649
      - 7,655
      - proved
-     - 28 s
-     - 19 s
-     - 0.70 GB
+     - 25 s
+     - 27 s
+     - 0.68 GB
    * - ``txd_cluster``
      - 94,510
      - 13,473
      - proved
-     - 165 s
-     - 118 s
-     - 1.93 GB
+     - 125 s
+     - 136 s
+     - 2.12 GB
    * - ``txd_opcoll``, one for 8 lanes
      - 12,375
      - 3,192
      - proved
-     - 12 s
+     - 10 s
      - 11 s
-     - 0.36 GB
+     - 0.40 GB
    * - ``txd_match``
      - 124,600
      - 26,464
      - proved
-     - 380 s
-     - 290 s
-     - 3.16 GB
+     - 281 s
+     - 300 s
+     - 3.29 GB
    * - ``txd_payload_buf``
      - 46,787
      - 9,859
      - proved
-     - 60 s
-     - 57 s
-     - 1.27 GB
+     - 36 s
+     - 52 s
+     - 1.42 GB
    * - ``txd_fcm``
      - 76,856
      - 19,270
      - proved
-     - 222 s
-     - 152 s
-     - 2.25 GB
+     - 107 s
+     - 148 s
+     - 2.26 GB
    * - ``txd_ingress``
      - 21,221
      - 4,841
      - proved
-     - 30 s
-     - 29 s
+     - 19 s
+     - 28 s
      - 0.67 GB
    * - ``txd_ctrl``
      - 67,895
      - 16,947
      - proved
-     - 174 s
-     - 125 s
-     - 1.94 GB
+     - 97 s
+     - 155 s
+     - 1.92 GB
    * - ``txd_axi_master``
      - 28,768
      - 8,891
      - proved
-     - 26 s
-     - 23 s
+     - 15 s
+     - 20 s
      - 0.62 GB
    * - ``txd_egress_inline``
      - 22,520
      - 6,848
      - proved
-     - 21 s
-     - 21 s
-     - 0.62 GB
+     - 13 s
+     - 18 s
+     - 0.61 GB
 
 Unit testbenches
 ----------------

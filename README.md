@@ -137,8 +137,8 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Synthesis of the whole lookaside top, slow corner | worst setup slack -26 ps by the layout estimate (see Known issues); 3.15 mm2 (2.24 mm2 of it in 16,208 macros), 6.54 M cells, 1.24 M flops, 48 minutes of CPU, 15.1 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_lookaside_top.txt`) |
 | Synthesis of the reduced build in parts, for layout | 1,272,990 cells, 305,952 flops, 2,160 macros, 0.41 mm2; 510 s of CPU in 12 runs, 1.42 GB at most | none | reduced | `make pnr-synth-txd_inline_top` |
 | Layout of the whole reduced block | placed with its clock tree, 1,557,541 instances, 42% utilization; global routing ends with congestion (see Known issues) | 2,500 ps at both corners | reduced | `make pnr` |
-| Gate-level tests on the joined netlist of the reduced block, from unknown initial values | `gate_smoke`, `gate_table_err` and `gate_version` pass on the present netlist (1,272,456 cells, the L2 built around its banks), every control output known from the first edge after reset; 1,073 s for the three, one at a time | pass | reduced | `make gate-sim` |
-| Equivalence of the reduced block's netlist with its RTL | the glue and all 12 parts of the present netlist proved, the L2 as its queues and crossbars with its banks as black boxes and the bank once for all eight; the L2's proof takes a value that its RTL leaves open as any value (see Known issues); the longest, `txd_xpipe`, in 1,525 s and 5.16 GB on one thread | every part proved | reduced | `make gate-equiv` |
+| Gate-level tests on the joined netlist of the reduced block, from unknown initial values | `gate_smoke`, `gate_table_err` and `gate_version` pass on the present netlist (1,272,456 cells, the L2 built around its banks), every control output known from the first edge after reset; 978 s for the three, one at a time | pass | reduced | `make gate-sim` |
+| Equivalence of the reduced block's netlist with its RTL | the glue and all 12 parts of the present netlist proved, the L2 as its queues and crossbars with its banks as black boxes and the bank once for all eight; the L2's proof takes a value that its RTL leaves open as any value (see Known issues); the longest, `txd_xpipe`, in 955 s and 5.31 GB on two threads | every part proved | reduced | `make gate-equiv` |
 | Layout of the reduced build, `txd_axi_master` alone | 43,304 cells, 51.5% utilization; setup slack +524.6 ps (slow) and +1,202.6 ps (fast), hold +53.7 and +25.4 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_axi_master` |
 | Layout of the reduced build, `txd_ctrl` alone | 95,943 cells, 49.5% utilization; setup slack +613.6 and +1,279.9 ps, hold +51.1 and +24.5 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_ctrl` |
 | Layout of the reduced build, `txd_egress_inline` alone | 28,959 cells, 45.1% utilization; setup slack +1,220.8 and +1,426.4 ps, hold +44.4 and +9.4 ps, no DRC violation, routed netlist proved equivalent, 18.4 minutes | 2,500 ps at both corners | reduced | `make pnr-txd_egress_inline` |
