@@ -54,6 +54,7 @@ module txd_l2
   logic [L2_BANKS-1:0] bank_sweep_done;
 
   // Response queues, one per bank and requester
+  logic [L2_PORTS-1:0] resp_sel[L2_BANKS];
   logic [L2_PORTS-1:0] out_push[L2_BANKS];
   logic [L2_PORTS-1:0] out_room[L2_BANKS];
   logic [L2_BANKS-1:0] out_valid[L2_PORTS];
@@ -163,10 +164,11 @@ module txd_l2
     // A requester that holds its ready low fills only its own queues, so the
     // bank goes on answering the other requesters until two of its responses
     // for the stalled one are waiting.
-    assign bank_resp_ready[b] = out_room[b][bank_resp_port[b]];
+    assign bank_resp_ready[b] = |(out_room[b] & resp_sel[b]);
 
     for (genvar p = 0; p < L2_PORTS; p++) begin : g_out_q
-      assign out_push[b][p] = bank_resp_valid[b] && bank_resp_port[b] == port_idx_t'(p);
+      assign resp_sel[b][p] = bank_resp_port[b] == port_idx_t'(p);
+      assign out_push[b][p] = bank_resp_valid[b] && resp_sel[b][p];
 
       // verilator lint_off PINCONNECTEMPTY
       txd_fifo #(
