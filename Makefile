@@ -164,12 +164,6 @@ PNR_SYNTH_J ?= 1
 PNR_BOXES_txd_l2 ?= txd_l2_bank
 PNR_PARAMETERS_txd_l2_bank ?= PORT_W=2
 
-# The L2 reads a requester's response room at the port index that a bank
-# returns, and the RTL leaves that read open (x) at index 3. With the banks as
-# black boxes the index can take any value, so the L2's proof lets the
-# netlist take any value where the RTL leaves one open.
-PNR_OPEN_X_txd_l2 ?= 1
-
 pnr-synth-%:
 	@mkdir -p $(PNR)/$*/synth
 	$(if $(PNR_PARTS_$*),@$(MAKE) --no-print-directory pnr-join-$*,\
@@ -262,7 +256,6 @@ gate-equiv-glue: $(PNR)/glue/txd_inline_top/netlist.v
 	$(call EQUIV_BOXED,txd_inline_top,$(PNR_FLIST),$(GATE)/equiv/glue.v,$(GATE)/equiv/glue,,$(PNR_BOXES_txd_inline_top))
 
 gate-equiv-%: SYNTH_PARAMETERS = $(PNR_PARAMETERS_$*)
-gate-equiv-%: EQUIV_OPEN_X = $(or $(PNR_OPEN_X_$*),0)
 gate-equiv-%: $(PNR)/parts/%/netlist.v
 	@mkdir -p $(GATE)/equiv
 	$(PNR_DROP_PARAMETERS) $< > $(GATE)/equiv/$*.v
