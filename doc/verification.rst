@@ -127,11 +127,11 @@ Gate-level runs
 
 ``make gate`` checks the netlist of the reduced build of ``syn/layout.f`` (one cluster of 8 lanes, a 128 KiB L2, 256 pages, 256 contexts and a pending-flow table of 512 entries), the netlist that ``make pnr`` lays out. Each unit of the top is synthesized alone, the cluster around its operand collector and transition pipeline, the L2 around its eight banks, and the top's glue around the units, and the netlists are joined in ``build/gate/txd_inline_top.v``. The bank is synthesized once, with the 2-bit port index of the reduced build's three L2 requesters (``PORT_W=2``), and the joined netlist instantiates it eight times.
 
-``make gate-equiv`` proves each part equal to its RTL, with the parts below it as black boxes on both sides, so the glue of about 160 cells between the units and the L2's queues and crossbars around its banks are checked too. Each part also has a target of its own, such as ``make gate-equiv-txd_l2_bank`` or ``make gate-equiv-glue``. The L2's proof takes a value that the RTL leaves open as any value the netlist gives it (``PNR_OPEN_X_txd_l2`` in the Makefile), and its pass line says so. The L2 reads a requester's response room at the port index that a bank returns, and the RTL leaves that read open at index 3, past the last requester. A bank never returns that index, but with the banks as black boxes the checker cannot know it. With the open value held to every value, the L2's proof ended without an answer (no relation between the registers found, 1,529 s, 2.1 GB). Every other part is proved in that stricter form.
+``make gate-equiv`` proves each part equal to its RTL, with the parts below it as black boxes on both sides, so the glue of about 160 cells between the units and the L2's queues and crossbars around its banks are checked too. Each part also has a target of its own, such as ``make gate-equiv-txd_l2_bank`` or ``make gate-equiv-glue``. The L2 picks the response room of a requester by comparing the port index that a bank returns with each requester's number, so an index past the last requester reads no room. A bank never returns such an index, but with the banks as black boxes the checker cannot know that, and when the L2 read the room by indexing, which leaves the value open past the last requester, its proof ended without an answer (no relation between the registers found, 1,529 s, 2.1 GB).
 
 ``make gate-sim`` runs the tests ``gate_smoke``, ``gate_table_err`` and ``gate_version`` of ``dv/gate/full.list`` on the joined netlist, with the platform's cell models and the macro models of ``rtl/lib/macros``. The testbench needs only the sizes of ``syn/layout_sizes.f`` to run at 8 lanes. Every flop of the netlist starts at x. ``dv/gate/txd_gate_known.sv`` is bound into the top and fails the run if a valid, ready or interrupt output is unknown at any edge after the first one in reset. The ``gate_rtl_*`` runs of the same list check the testbench and that check on the RTL at the same size.
 
-The last run of ``make gate`` was on the netlist that ``make pnr-synth-txd_inline_top`` builds from the present RTL, 1,272,456 cells with 305,952 flops and 2,160 macros. It ran on two cores with ``GATE_J=1`` and ``EQUIV_THREADS=2`` and passed in 46 minutes. The three tests passed, one at a time, in 50, 237 and 691 seconds (951 seconds of CPU), with every control output known from the first edge after reset. The proofs ran one after another, with these figures.
+The last run of ``make gate`` was on the netlist that ``make pnr-synth-txd_inline_top`` builds from the present RTL, apart from the L2's selection of the response room, which changed after it. It ran on two cores with ``GATE_J=1`` and ``EQUIV_THREADS=2`` and passed in 46 minutes, with every control output known from the first edge after reset. After that change the L2 part was synthesized and proved again (``make gate-equiv-txd_l2``), the other parts and the glue being unchanged, and ``make gate-sim GATE_J=1`` was rerun on the joined netlist of 1,272,526 cells with 305,952 flops and 2,160 macros. Its three tests passed, one at a time, in 63, 253 and 620 seconds (1,036 seconds of CPU). The proofs ran one after another, with these figures.
 
 .. list-table::
    :header-rows: 1
@@ -159,12 +159,12 @@ The last run of ``make gate`` was on the netlist that ``make pnr-synth-txd_inlin
      - 965 s
      - 5.31 GB
    * - ``txd_l2``
-     - 106,379
+     - 106,449
      - 30,455
-     - proved, open values as any value
-     - 98 s
-     - 105 s
-     - 2.23 GB
+     - proved
+     - 87 s
+     - 94 s
+     - 1.66 GB
    * - ``txd_l2_bank``, one for 8 banks
      - 28,649
      - 7,655

@@ -135,10 +135,10 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Lookaside payload into the ingress, 200-cycle host memory | 56.7 bytes per cycle, at most 256 beats in flight | 31.25 | unit | `make test ONLY=dma_rate` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -64 ps by the layout estimate (see Known issues); 3.10 mm2 (2.21 mm2 of it in 15,852 macros), 6.40 M cells, 1.23 M flops (227,506 per cluster), 51 minutes of CPU, 15.0 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
 | Synthesis of the whole lookaside top, slow corner | worst setup slack -26 ps by the layout estimate (see Known issues); 3.15 mm2 (2.24 mm2 of it in 16,208 macros), 6.54 M cells, 1.24 M flops, 48 minutes of CPU, 15.1 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_lookaside_top.txt`) |
-| Synthesis of the reduced build in parts, for layout | 1,272,990 cells, 305,952 flops, 2,160 macros, 0.41 mm2; 510 s of CPU in 12 runs, 1.42 GB at most | none | reduced | `make pnr-synth-txd_inline_top` |
+| Synthesis of the reduced build in parts, for layout | 1,272,990 cells, 305,952 flops, 2,160 macros, 0.41 mm2; 510 s of CPU in 12 runs, 1.42 GB at most, with the L2 as one part, as laid out below; built around its banks in 13 runs, as it now is, 1,272,526 cells with the same flops and macros | none | reduced | `make pnr-synth-txd_inline_top` |
 | Layout of the whole reduced block | placed with its clock tree, 1,557,541 instances, 42% utilization; global routing ends with congestion (see Known issues) | 2,500 ps at both corners | reduced | `make pnr` |
-| Gate-level tests on the joined netlist of the reduced block, from unknown initial values | `gate_smoke`, `gate_table_err` and `gate_version` pass on the present netlist (1,272,456 cells, the L2 built around its banks), every control output known from the first edge after reset; 978 s for the three, one at a time | pass | reduced | `make gate-sim` |
-| Equivalence of the reduced block's netlist with its RTL | the glue and all 12 parts of the present netlist proved, the L2 as its queues and crossbars with its banks as black boxes and the bank once for all eight; the L2's proof takes a value that its RTL leaves open as any value (see Known issues); the longest, `txd_xpipe`, in 955 s and 5.31 GB on two threads | every part proved | reduced | `make gate-equiv` |
+| Gate-level tests on the joined netlist of the reduced block, from unknown initial values | `gate_smoke`, `gate_table_err` and `gate_version` pass on the present netlist (1,272,526 cells, the L2 built around its banks), every control output known from the first edge after reset; 936 s for the three, one at a time | pass | reduced | `make gate-sim` |
+| Equivalence of the reduced block's netlist with its RTL | the glue and all 12 parts of the present netlist proved, the L2 as its queues and crossbars with its banks as black boxes and the bank once for all eight; the longest, `txd_xpipe`, in 955 s and 5.31 GB on two threads | every part proved | reduced | `make gate-equiv` |
 | Layout of the reduced build, `txd_axi_master` alone | 43,304 cells, 51.5% utilization; setup slack +524.6 ps (slow) and +1,202.6 ps (fast), hold +53.7 and +25.4 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_axi_master` |
 | Layout of the reduced build, `txd_ctrl` alone | 95,943 cells, 49.5% utilization; setup slack +613.6 and +1,279.9 ps, hold +51.1 and +24.5 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_ctrl` |
 | Layout of the reduced build, `txd_egress_inline` alone | 28,959 cells, 45.1% utilization; setup slack +1,220.8 and +1,426.4 ps, hold +44.4 and +9.4 ps, no DRC violation, routed netlist proved equivalent, 18.4 minutes | 2,500 ps at both corners | reduced | `make pnr-txd_egress_inline` |
@@ -163,7 +163,6 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
 - Coverage is listed as a known failure (`make coverage`): one call over the whole of `dv/coverage/tests.list`, both tops and the unit testbenches, did not pass. `la_cov_random` fails in Verilator, whose constraint solver leaves three draws of the traffic class unsolved that the simulator solves (the test passes in `make test`), and `la_oversize_desc` was still running after an hour, slowed by the messages of waived assertions. The other 66 runs reach 98.9% of the lines, 98.0% of the branches and all 9 cover points.
 - `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and none of them has been tried. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
-- `make gate-equiv-txd_l2` proves the L2's queues and crossbars only with a value that the RTL leaves open taken as any value. The L2 reads a requester's response room at the port index that a bank returns (`out_room[b][bank_resp_port[b]]`), and that read is open at index 3, past the last of the reduced build's three requesters (at full size, past the sixth). A bank only returns the index of a request it took, but with the banks as black boxes the checker cannot know that, and with the open value held to every value it ended without an answer (no relation between the registers found, 1,529 s, 2.1 GB). An RTL change that keeps the index in range would let the stricter form run. The L2 as one part, before it was built around its banks, also ended without an answer (1,740 s, 5.5 GB).
 - The accounting of the lookaside top prints a payload held in the block above the buffer's 512 KiB (672 KiB in `la_utilization_full`) and gives no pages by state, because its page bookkeeping does not add up on that top. The inline top's accounting is not affected.
 - On a loaded machine the simulator can restart a long run after an internal fault, which makes that run several times slower.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
