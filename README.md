@@ -125,7 +125,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 | The same with 8 groups mixed | 69.0% (88.31 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
 | Lane utilization on the lookaside top | 73.5% of issue slots useful (94.10 steps per cycle), and 73.5% with 8 groups mixed (94.14 steps per cycle, payload in at 49.9 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
 | Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 72 cycles (mean 5.7) over a 100,000-cycle window with 32.0 threads resident per lane, and 90 cycles (mean 5.3) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
-| The same on one cluster, 32 threads resident per lane | 132 cycles (mean 23.0), and 137 cycles (mean 27.7) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | 1 cluster, 512 pages | `make test ONLY="top_progress la_progress"` |
+| The same on one cluster, 32 threads resident per lane | 137 cycles (mean 22.7), and 126 cycles (mean 27.6) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | 1 cluster, 512 pages | `make test ONLY="top_progress la_progress"` |
 | Issue of a popped thread, oldest-first bound of 8 cycles | 11 cycles at most after its pop into a slot or join entry | bound plus 30 cycles | 1 cluster | `make test ONLY=top_starve_oldest` |
 | Warp slot loop, S0 to next S0 without a switch-out | 6 cycles at least | 6 cycles | 1 cluster | `make test ONLY=cluster_same_line` |
 | A bank held busy by slow DRAM reads, one cluster | 221 misses to the other banks answered while it is held, the slowest in 109 cycles | 200 cycles | 1 cluster | `make test ONLY=cluster_busy_bank` |
