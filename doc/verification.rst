@@ -288,7 +288,7 @@ The target fails when a run fails, when the data cannot be merged or read, when 
 
 A source line counts as reached when any block that holds it is reached, and a branch when any instance in any run takes it.
 
-The RTL modules are kept out of line in Verilator (``dv/coverage/coverage.vlt``), which halves the C++ of ``tb_top``. The code that runs every cycle is compiled at -O1 (``COVERAGE_OPT``), which runs the testbenches about four times faster than -O0. ``COVERAGE_J`` cores are shared by the builds and the runs, which start in the order of ``tests.list``, and ``COVERAGE_KEEP=1`` keeps the passing runs of a stopped call whose image and command are unchanged. In the last call over the whole of ``tests.list``, 66 of the 68 runs passed and reached 98.9% of the lines, 98.0% of the branches and all 9 cover points. ``la_cov_random`` failed, because Verilator's constraint solver left three draws of the traffic class unsolved that the simulator solves, and ``la_oversize_desc`` had not finished after an hour, slowed by the messages of the waived assertions below. ``coverage`` therefore stays in ``dv/known_failing.list``. ``la_ctx_evict`` in ``ci.list`` reaches the context evicted while its flow is pending (601 times) and gives data for the five files of the lookaside path and the page reports.
+The RTL modules are kept out of line in Verilator (``dv/coverage/coverage.vlt``), which halves the C++ of ``tb_top``. The code that runs every cycle is compiled at -O1 (``COVERAGE_OPT``), which runs the testbenches about four times faster than -O0. ``COVERAGE_J`` cores are shared by the builds and the runs, which start in the order of ``tests.list``. While runs wait, a build leaves one core to them, so that the runs of finished builds go on beside the long builds of the tops. ``la_oversize_desc`` is first in the list because it runs for over half an hour of CPU. A build's object folder is deleted once its runs are done, and ``COVERAGE_KEEP=1`` keeps the folders and the passing runs of a stopped call whose image and command are unchanged. The failures of waived assertions are counted as they come, and the run's log holds one line for each waived assertion with its count and first failure.
 
 Verilator builds the transition pipeline's testbench (``dv/unit/xpipe``) with ``--unroll-count 1 --unroll-stmts 1``, which ``dv/coverage/run.py`` adds for that testbench alone. With its default limits Verilator unrolls the lane and bank loops of the testbench's checking functions, which are then inlined at every call, and it ran out of memory in its front end. Its lint stage alone grew past 3 GB and did not finish in 400 seconds, while the design without the testbench took 21 seconds. With the loops kept as loops the lint stage takes 52 seconds and 125 MB. The option only changes how loops are compiled, and the RTL's points of that build are merged by source line like those of every other build.
 
@@ -375,38 +375,28 @@ The two window points are bound to the payload buffer's window ports, where a wi
 Results
 ~~~~~~~
 
-The last whole measurement ran 36 tests of the list on a shared machine, and every one passed in Verilator with the waivers above: the unit tests of ``dv/unit/lib``, ``match``, ``fcm_ctx``, ``l2``, ``dma`` and ``cluster``, 19 tests on the inline top and ``top_ctx_evict`` on the 64-context build. Over the RTL files that they reach, 97.2% of the lines (2,086 of 2,145) and 94.6% of the branches (1,251 of 1,322) were reached, with 7 of the 9 cover points. The weakest file was ``txd_ctrl_regs.sv`` (79.6% of lines, 57.8% of branches).
-
-Since then the list has gained ``top_regs_access``, eleven runs on the lookaside top (ten short ring and error tests and ``la_cov_random``, 30 segments of random traffic with errors on the DMA master), and the unit tests of the payload buffer, the ingress and the transition pipeline. The window points were moved to the payload buffer, as described above. These additions were measured only in part, on a machine shared with about 50 other jobs, where the Verilator builds of ``tb_top`` and ``tb_lookaside`` did not finish within an hour and were stopped. The runs that finished all passed: ``pb_windows``, ``pb_row_ends``, ``pb_random``, ``ingress_basic``, ``ingress_random``, ``xpipe_random``, ``xpipe_conflict`` and the three DMA tests. ``pb_windows``, ``pb_row_ends`` and ``pb_random`` reach ``cp_window_crosses_row`` and ``cp_window_crosses_page`` (16,784 and 6,983 times). ``tb_xpipe`` built in 92 seconds of CPU, and in ``xpipe_random`` and ``xpipe_conflict`` the waiver of ``a_result_latency`` set aside 235,837 failures of lanes 1 to 31. The whole list has not been run together since, so ``coverage`` stays in ``dv/known_failing.list``.
-
-The list now also holds ``la_ctx_evict``, on the lookaside top with 64 contexts. Its last attempt, ``make coverage COVERAGE_J=2 COVERAGE_BUILDS=2``, was started on the whole list, before ``la_ctx_evict`` was added, with the designs of the L2 and the scheduler from before their credit, replay and steering changes, on the shared machine at a load of 30 to 55. The builds of ``tb_lookaside`` and ``tb_top`` took 56 and 60 minutes (839 and 880 seconds of CPU), and ``la_smoke`` alone ran for 24 minutes. The run was stopped after 85 minutes, with 4 of its 64 runs finished and passed (``la_smoke`` and the three DMA tests). Over the RTL files that those four reach, 93.0% of the lines (2,216 of 2,384) and 82.0% of the branches (1,158 of 1,412) were reached, and none of the 9 cover points. The files of the lookaside top had these figures:
+``make coverage COVERAGE_J=3`` passed in one call over the whole of ``dv/coverage/tests.list``, with the unit testbenches and both tops. All 68 runs passed, and they reached the figures below. The call took 8,199 seconds of wall time and 13,358 seconds of CPU on a machine shared with other jobs at a load of 8 to 19. Six unit and top builds whose sources had not changed were reused from a call stopped just before it, and their 1,619 seconds of CPU are not in that figure.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 30 30
 
-   * - File
-     - Lines
-     - Branches
-   * - ``txd_egress_lookaside.sv``
-     - 100% (50 of 50)
-     - 97.1% (33 of 34)
-   * - ``txd_dma_regs.sv``
-     - 77.8% (91 of 117)
-     - 72.2% (13 of 18)
-   * - ``txd_page_free.sv``
-     - 97.6% (41 of 42)
-     - 86.4% (19 of 22)
-   * - ``txd_page_walk.sv``
-     - 86.7% (26 of 30)
-     - 75.0% (9 of 12)
-   * - ``txd_page_report.sv``
-     - 100% (6 of 6)
-     - 71.4% (10 of 14)
+   * - Measure
+     - Result
+     - Target
+   * - Lines of ``rtl/``
+     - 98.9% (2,551 of 2,580)
+     - 90%
+   * - Branches of ``rtl/``
+     - 98.0% (1,492 of 1,522)
+     - 90%
+   * - Cover points of the test plan
+     - 9 of 9
+     - every one
 
-At these speeds the whole list needs several hours of a shared machine, so the target is not yet measured and ``coverage`` stays listed.
+The longest run was ``la_oversize_desc``, with 2,154 seconds of CPU, in which the waivers set aside 12,023,072 failures of ``a_count_step`` and 3,431,773 of ``a_cluster_count_step``. ``la_cov_random`` passes in Verilator with the weighted fields of the traffic class drawn in ``pre_randomize()``. The rarest cover point is ``cp_commit_mid_segment``, reached once. The per-file figures and every point not reached are in ``build/coverage/report.txt``.
 
-``dv/coverage/run.py`` fails the target when an RTL file with an always block in either shipped build has no data, so the figure can no longer leave out the lookaside egress, the DMA or any other unit of one top. ``dv/coverage/ci.list`` runs ``la_ctx_evict`` on the lookaside top with 64 contexts, so that the egress, DMA and page units of that top have data in ``make coverage-ci``, and so that a context is written back while its flow has a segment waiting (``cp_context_evicted_while_pending``, which the test plan expects of ``top_ctx_evict`` and ``la_ctx_evict``). It adds one build, of about 840 seconds of CPU. That this run reaches the cover point, and the time of ``make coverage-ci`` with it, have not yet been measured. The list still misses the cover points that only the long top-level runs reach, so ``make coverage-ci`` passes only while ``coverage`` is listed.
+``dv/coverage/ci.list`` runs ``la_ctx_evict`` on the lookaside top with 64 contexts, so that the egress, DMA and page units of that top have data in ``make coverage-ci``, and so that a context is written back while its flow has a segment waiting (``cp_context_evicted_while_pending``).
 
 Design-review cases
 -------------------

@@ -133,6 +133,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Thread creation per cycle with work, context manager | 1.25 threads per cycle with work on one cluster, 1.27 on four (5,380 threads in 4,315 cycles with work, and 5,658 in 4,462) | 1 | unit | `make test ONLY="fcm_ctx_rate fcm_ctx_rate_four"` |
 | Match unit intake per offered cycle | 1.000 records taken per cycle with a record offered, also with every flow in one bank | 1 | unit | `make test ONLY="match_intake_rate match_one_bank"` |
 | Lookaside payload into the ingress, 200-cycle host memory | 56.7 bytes per cycle, at most 256 beats in flight | 31.25 | unit | `make test ONLY=dma_rate` |
+| Line, branch and cover-point coverage of `rtl/` in Verilator, both tops and the unit testbenches | 98.9% of the lines (2,551 of 2,580), 98.0% of the branches (1,492 of 1,522) and all 9 cover points of the test plan, over the 68 runs of `dv/coverage/tests.list` in one call, all passed; 8,199 s of wall time and 13,358 s of CPU on 3 cores of a shared machine | 90%, 90% and every cover point | 1 cluster and unit | `make coverage COVERAGE_J=3` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -64 ps by the layout estimate (see Known issues); 3.10 mm2 (2.21 mm2 of it in 15,852 macros), 6.40 M cells, 1.23 M flops (227,506 per cluster), 51 minutes of CPU, 15.0 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_inline_top.txt`) |
 | Synthesis of the whole lookaside top, slow corner | worst setup slack -26 ps by the layout estimate (see Known issues); 3.15 mm2 (2.24 mm2 of it in 16,208 macros), 6.54 M cells, 1.24 M flops, 48 minutes of CPU, 15.1 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_lookaside_top.txt`) |
 | Synthesis of the reduced build in parts, for layout | 1,272,990 cells, 305,952 flops, 2,160 macros, 0.41 mm2; 510 s of CPU in 12 runs, 1.42 GB at most, with the L2 as one part, as laid out below; built around its banks in 13 runs, as it now is, 1,272,526 cells with the same flops and macros | none | reduced | `make pnr-synth-txd_inline_top` |
@@ -161,7 +162,6 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.61 useful steps per cycle, 43.2% and 41.2% of the issue slots useful in the last run of `make test ONLY="top_throughput top_utilization top_utilization_mix"`).
 - Neither top meets the 2,500 ps clock in the layout estimate of `make synth`, on one-level wire paths into and out of the transition pipeline. Both tops were synthesized from the same RTL. The inline top misses by 64 ps on the hot-row arbiter's served lanes into the pipeline (`lane_served_r` to `i_hot_served`), by 19 ps on the MSHR wake register out of it (`wake_r` to `o_wake`) and by 14 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`). The lookaside top misses on the same three paths, by 26, 17 and 14 ps. An earlier synthesis of the inline top on the merged build, before the MSHR block took the L2's port-open flag into a flop of its own, missed by 92 ps on that flag (`init_done_r` to `i_l2_req_open`). The per-unit border report of the results files times every border bit over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -632 ps on the operand collector's border), and the layout estimate is the figure to meet. The routable register-file tiles that replaced `fakeregfile_128x64` raise the macro count of the inline top from 8,052 to 15,852 and its macro area from 1.71 to 2.21 mm2, and the L2 grows from 98,091 to 120,933 flops with its input and response queues (`syn/results_txd_*.txt` list each unit before and after). `make synth-unit-txd_cluster` synthesizes one cluster alone with its transition pipeline built apart, as the tops build it. On the present RTL it misses by 24.5 ps on the wake path and meets both hot-row paths, which therefore miss only at the scale of the whole top.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
-- Coverage is listed as a known failure (`make coverage`): one call over the whole of `dv/coverage/tests.list`, both tops and the unit testbenches, did not pass. `la_cov_random` fails in Verilator, whose constraint solver leaves three draws of the traffic class unsolved that the simulator solves (the test passes in `make test`), and `la_oversize_desc` was still running after an hour, slowed by the messages of waived assertions. The other 66 runs reach 98.9% of the lines, 98.0% of the branches and all 9 cover points.
 - `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and none of them has been tried. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
 - The accounting of the lookaside top prints a payload held in the block above the buffer's 512 KiB (672 KiB in `la_utilization_full`) and gives no pages by state, because its page bookkeeping does not add up on that top. The inline top's accounting is not affected.
 - On a loaded machine the simulator can restart a long run after an internal fault, which makes that run several times slower.
