@@ -375,7 +375,7 @@ The two window points are bound to the payload buffer's window ports, where a wi
 Results
 ~~~~~~~
 
-``make coverage COVERAGE_J=3`` passed in one call over the whole of ``dv/coverage/tests.list``, with the unit testbenches and both tops. All 68 runs passed, and they reached the figures below. The call took 8,199 seconds of wall time and 13,358 seconds of CPU on a machine shared with other jobs at a load of 8 to 19. Six unit and top builds whose sources had not changed were reused from a call stopped just before it, and their 1,619 seconds of CPU are not in that figure.
+``make coverage COVERAGE_J=3`` passed in one call over the whole of ``dv/coverage/tests.list``, with the unit testbenches and both tops. It ran on the tree before the lanes' ready queues became first-in first-out and before the L2 selected a requester's response room by comparing port numbers, so the figures of ``txd_lane_queue.sv`` and ``txd_l2.sv`` are of those files as they were then. All 68 runs passed, and they reached the figures below. The call took 8,199 seconds of wall time and 13,358 seconds of CPU on a machine shared with other jobs at a load of 8 to 19. Six unit and top builds whose sources had not changed were reused from a call stopped just before it, and their 1,619 seconds of CPU are not in that figure.
 
 .. list-table::
    :header-rows: 1
