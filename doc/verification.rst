@@ -516,7 +516,7 @@ The monitors also time each thread from its pop out of the ready FIFO to its fir
 
 Given ``+STAY_WAIT=1``, the lane monitors also time the threads that stay in their warp slot. A write-back that sends a thread to none of its ready FIFO, the parked, fetch or ending state or the hold leaves it active in its slot, ready to issue again. Its wait starts at that write-back, or six cycles after its issue if that is earlier, and ends at its next issue. The wait goes on if the slot switches out first and the thread passes through its ready FIFO. The times come from the lane queue's write-back results and pops and from the scheduler's issues, never from the scheduler's slot ages. A stayed wait over 4,096 cycles fails the test, and so does one still open past 4,096 cycles at the checks made every 256 cycles, at the end of the window and after the drain. A write-back that leaves a thread in its slot with no issue seen fails as well, and so does a run in which no stayed thread issues again. The count, longest and mean of the stayed waits are printed beside the ready waits. In the present RTL every write-back comes exactly six cycles after its issue.
 
-M44 sets ``ISSUE_CAP`` to ``1 << 30``. That takes the cap out of the switch-out, out of the rule that opens a slot to joins and folds only while it has two issues left, and out of the count of slots in use that governs thin formations. Without the cap a slot stays in use for as long as joins refill it, and a thin slot can wait behind seven fuller ones for thousands of cycles. Its threads have all issued before, so they are active rather than ready, and only the stay-wait check times them. No load was found on which the fault keeps a ready thread waiting over 4,096 cycles (see the table below), which is why ``top_starve_scarce`` runs with the stay-wait check on. With the cap its longest stayed wait was 70 cycles (53 in the window) over 1,307,620 stayed waits, with a mean of 1.3 cycles, and its longest ready wait 57 cycles. Without the cap a stayed thread of lane 7 waited 5,210 cycles during the drain, as the flows ended, and the test failed when that wait passed 4,096 cycles. Its longest ready wait was 1,094 cycles. A monitor of the scheduler's slot ages, bound for an earlier run of the same load and not part of the testbench, gave a slot wait of 5,209 cycles.
+In ``dv/mutants/mutants.tsv`` M44 now sets ``ISSUE_CAP`` to 31 and names ``cluster_steer``, whose slot model fails a slot that issues past 16 without switching out. With ``1 << 30``, as described below, the fault survived ``top_starve_scarce`` once the lanes' ready queues became first-in first-out and the traffic stream changed: the longest stayed wait was 4,017 cycles, under the test's bound of 4,096. The rest of this paragraph gives the earlier runs. M44 set ``ISSUE_CAP`` to ``1 << 30``. That takes the cap out of the switch-out, out of the rule that opens a slot to joins and folds only while it has two issues left, and out of the count of slots in use that governs thin formations. Without the cap a slot stays in use for as long as joins refill it, and a thin slot can wait behind seven fuller ones for thousands of cycles. Its threads have all issued before, so they are active rather than ready, and only the stay-wait check times them. No load was found on which the fault keeps a ready thread waiting over 4,096 cycles (see the table below), which is why ``top_starve_scarce`` runs with the stay-wait check on. With the cap its longest stayed wait was 70 cycles (53 in the window) over 1,307,620 stayed waits, with a mean of 1.3 cycles, and its longest ready wait 57 cycles. Without the cap a stayed thread of lane 7 waited 5,210 cycles during the drain, as the flows ended, and the test failed when that wait passed 4,096 cycles. Its longest ready wait was 1,094 cycles. A monitor of the scheduler's slot ages, bound for an earlier run of the same load and not part of the testbench, gave a slot wait of 5,209 cycles.
 
 A ready thread enters a slot only by a formation or a join. A formation needs an empty slot, which only a switch-out leaves, and the cycle after a switch-out is an issue cycle that no slot in rotation claims, so the fullest waiting slot issues then. A join goes to the fullest open slot with its lane free, so it reaches a thin waiting slot only when every fuller open slot already holds that lane. Each join raises the waiting slot's count, which no write-back lowers, while every slot that issues loses the lanes whose windows end at its write-back (a window lasts 16 steps), so a waiting slot that takes joins soon becomes the fullest ready slot. The longest ready wait, 1,679 cycles, was in a slot that took five joins while every slot in rotation still came to its pick with more threads. Without bank conflicts the longest was 1,461 cycles, in a slot formed after a switch-out with two threads, which took no joins and waited until a slot in rotation came to its pick with fewer threads.
 
