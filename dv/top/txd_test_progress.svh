@@ -286,17 +286,21 @@ class txd_test_progress extends txd_test_perf;
   // fuller ones that seldom empty, at a switch threshold of one lane and the largest oldest-first bound.
   // +HELD limits the segments queued or held in the block (0 for no limit), and +STAY_WAIT=1 also times
   // the threads that stay in their slot, which a slot that never switches out keeps waiting.
+  // +LEN_MIN and +LEN_MAX set the segment lengths. +DRAIN=0 resets the block after the window instead
+  // of draining it, because segments of several KiB take tens of thousands of cycles to drain.
   task run_starve_scarce();
     logic [31:0] issued;
     int value;
     int unsigned held_max;
+    bit drain_after;
     threshold = 1;
     oldest_bound = 16'hFFFF;
     txd_ready_wait::expect_over = 1'b0;
     load_traffic();
     cfg.num_flows = 114;
-    cfg.len_min = 256;
-    cfg.len_max = 1024;
+    cfg.len_min = $value$plusargs("LEN_MIN=%d", value) ? value : 256;
+    cfg.len_max = $value$plusargs("LEN_MAX=%d", value) ? value : 1024;
+    drain_after = !($value$plusargs("DRAIN=%d", value) && value == 0);
     cfg.plant_per_mille = 0;
     load_ports();
     bring_up();
@@ -305,10 +309,11 @@ class txd_test_progress extends txd_test_perf;
     program_warp_ctrl();
     held_max = $value$plusargs("HELD=%d", value) ? value : 4 * cfg.num_flows;
     if (held_max == 0) begin
-      tb_note($sformatf("scarce load: %0d flows, every payload byte 0x41, no limit on the segments held", cfg.num_flows));
+      tb_note($sformatf("scarce load: %0d flows, segments of %0d to %0d bytes, every payload byte 0x41, no limit on the segments held",
+                        cfg.num_flows, cfg.len_min, cfg.len_max));
     end else begin
-      tb_note($sformatf("scarce load: %0d flows, every payload byte 0x41, at most %0d segments held",
-                        cfg.num_flows, held_max));
+      tb_note($sformatf("scarce load: %0d flows, segments of %0d to %0d bytes, every payload byte 0x41, at most %0d segments held",
+                        cfg.num_flows, cfg.len_min, cfg.len_max, held_max));
     end
     fork
       feed_same_byte(8'h41, held_max);
@@ -321,9 +326,11 @@ class txd_test_progress extends txd_test_perf;
     // Flag the waits still open at the end of the window, before the drain empties the slots
     txd_ready_wait::check_lanes(tb_cycle);
     txd_ready_wait::report("scarce load");
-    drain();
-    txd_ready_wait::check_all(tb_cycle);
-    txd_ready_wait::report("scarce");
+    if (drain_after) begin
+      drain();
+      txd_ready_wait::check_all(tb_cycle);
+      txd_ready_wait::report("scarce");
+    end
     env.read_counter(CNT_ISSUE_LANES, issued);
     check_monitors(issued);
     if (txd_ready_wait::over > 0) begin
@@ -332,12 +339,16 @@ class txd_test_progress extends txd_test_perf;
     end
 
     // Fail the stay check if it judged nothing
-    if (!txd_ready_wait::stay_on) return;
-    if (txd_ready_wait::stay_count == 0) tb_error("stay wait: no thread stayed in its slot and issued again");
-    if (txd_ready_wait::stay_over > 0) begin
-      tb_error($sformatf("%0d threads that stayed in their slot waited over %0d cycles to issue again",
-                         txd_ready_wait::stay_over, txd_ready_wait::bound));
+    if (txd_ready_wait::stay_on) begin
+      if (txd_ready_wait::stay_count == 0) tb_error("stay wait: no thread stayed in its slot and issued again");
+      if (txd_ready_wait::stay_over > 0) begin
+        tb_error($sformatf("%0d threads that stayed in their slot waited over %0d cycles to issue again",
+                           txd_ready_wait::stay_over, txd_ready_wait::bound));
+      end
     end
+
+    // Drop the traffic left in the block
+    if (!drain_after) finish_window();
   endtask
 
   // Keep up to feed_depth segments queued, and up to held_max queued or in the block unless it is 0,
