@@ -504,6 +504,9 @@ The progress load uses the ``progress`` case, with two regex groups whose tables
    * - ``top_starve_scarce``
      - ``test.list``
      - The tables of ``top_starve`` on 114 flows, about seven threads per lane, with every payload byte 0x41, so that each step reads its group's start row and no lane loses its bank. The switch threshold is one lane and the oldest-first bound 65,535. The segments held in the block are not limited, the window is 20,000 cycles and the stay-wait check is on (``+STAY_WAIT=1``). It fails if any ready wait or stayed wait is over 4,096 cycles
+   * - ``top_starve_long``
+     - ``test.list``
+     - The load and checks of ``top_starve_scarce`` on 1,024 flows with segments of 3,072 to 6,144 bytes, 3,000 cycles of warm-up and a 60,000-cycle window. About 110 segments fill the payload buffer and run for some 20,000 cycles before the first one ends. The block is reset after the window instead of draining (``+DRAIN=0``), so the scoreboard does not check the packets and events still in the block
    * - ``top_starve_oldest``
      - ``test.list``
      - The load of ``top_starve`` with segments of 512 to 1,024 bytes and no planted matches, at an oldest-first bound of 8 cycles. It fails if a thread issues more than 38 cycles (the bound plus 30) after its pop from the ready FIFO into a formed slot or a join entry, or if any wait is over 4,096 cycles
@@ -512,15 +515,17 @@ In the last runs (``make test ONLY="top_progress la_progress top_starve top_star
 
 ``top_starve`` was first written to fail the design, on the expectation that at the largest oldest-first bound a thin slot would lose to fuller ones for over 4,096 cycles. A slot now switches out within 16 issues whatever the bound, and its threads return to their ready queues, so this load starves no thread: the longest wait was 568 cycles (``top_starve_reset``: 562). The test now checks what the architecture promises at that bound, that no ready wait passes 4,096 cycles. With the steering of ready threads into join entries, ``top_starve`` closed 192,678 waits in its last run, the longest of 305 cycles (mean 24.0), with 28.7 threads resident per lane on average.
 
-The monitors also time each thread from its pop out of the ready FIFO to its first issue, which the specification bounds by the oldest-first bound plus 30 cycles. Four deliberate test bugs of the mutant table, each planted in a copy of the RTL and run at the one-cluster size in ``make mutants-ci`` (see Mutants), show that the monitors fail when a thread is kept waiting. M38 puts a thread that lost its bank at the head of its lane's ready FIFO instead of its tail, and M42 does the same with a thread woken by a fill. The order check of ``top_ready_order`` fails on both, because threads that became ready later pass over the waiting ones. Neither keeps a thread waiting past the bound, so ``top_progress`` passes on both (see Mutants). M43 makes the oldest-first fallback take the fullest ready slot, and ``top_starve_oldest`` fails on it with threads issued up to 50 cycles after their pop. M44 removes the 16-issue cap, and ``top_starve_scarce`` fails on it by the stay-wait check described below.
+The monitors also time each thread from its pop out of the ready FIFO to its first issue, which the specification bounds by the oldest-first bound plus 30 cycles. Four deliberate test bugs of the mutant table, each planted in a copy of the RTL and run at the one-cluster size in ``make mutants-ci`` (see Mutants), show that the monitors fail when a thread is kept waiting. M38 puts a thread that lost its bank at the head of its lane's ready FIFO instead of its tail, and M42 does the same with a thread woken by a fill. The order check of ``top_ready_order`` fails on both, because threads that became ready later pass over the waiting ones. Neither keeps a thread waiting past the bound, so ``top_progress`` passes on both (see Mutants). M43 makes the oldest-first fallback take the fullest ready slot, and ``top_starve_oldest`` fails on it with threads issued up to 50 cycles after their pop. M45 removes the 16-issue switch-out cap, and ``top_starve_long`` fails on it by the ready-wait check and the stay-wait check described below. M44 raises the cap to 31 issues and is caught by the slot model of ``cluster_steer``, not by a monitor.
 
 Given ``+STAY_WAIT=1``, the lane monitors also time the threads that stay in their warp slot. A write-back that sends a thread to none of its ready FIFO, the parked, fetch or ending state or the hold leaves it active in its slot, ready to issue again. Its wait starts at that write-back, or six cycles after its issue if that is earlier, and ends at its next issue. The wait goes on if the slot switches out first and the thread passes through its ready FIFO. The times come from the lane queue's write-back results and pops and from the scheduler's issues, never from the scheduler's slot ages. A stayed wait over 4,096 cycles fails the test, and so does one still open past 4,096 cycles at the checks made every 256 cycles, at the end of the window and after the drain. A write-back that leaves a thread in its slot with no issue seen fails as well, and so does a run in which no stayed thread issues again. The count, longest and mean of the stayed waits are printed beside the ready waits. In the present RTL every write-back comes exactly six cycles after its issue.
 
-In ``dv/mutants/mutants.tsv`` M44 now sets ``ISSUE_CAP`` to 31 and names ``cluster_steer``, whose slot model fails a slot that issues past 16 without switching out. With ``1 << 30``, as described below, the fault survived ``top_starve_scarce`` once the lanes' ready queues became first-in first-out and the traffic stream changed: the longest stayed wait was 4,017 cycles, under the test's bound of 4,096. The rest of this paragraph gives the earlier runs. M44 set ``ISSUE_CAP`` to ``1 << 30``. That takes the cap out of the switch-out, out of the rule that opens a slot to joins and folds only while it has two issues left, and out of the count of slots in use that governs thin formations. Without the cap a slot stays in use for as long as joins refill it, and a thin slot can wait behind seven fuller ones for thousands of cycles. Its threads have all issued before, so they are active rather than ready, and only the stay-wait check times them. No load was found on which the fault keeps a ready thread waiting over 4,096 cycles (see the table below), which is why ``top_starve_scarce`` runs with the stay-wait check on. With the cap its longest stayed wait was 70 cycles (53 in the window) over 1,307,620 stayed waits, with a mean of 1.3 cycles, and its longest ready wait 57 cycles. Without the cap a stayed thread of lane 7 waited 5,210 cycles during the drain, as the flows ended, and the test failed when that wait passed 4,096 cycles. Its longest ready wait was 1,094 cycles. A monitor of the scheduler's slot ages, bound for an earlier run of the same load and not part of the testbench, gave a slot wait of 5,209 cycles.
+In ``dv/mutants/mutants.tsv`` M45 sets ``ISSUE_CAP`` to ``1 << 30`` and names ``top_starve_long``. M44 sets it to 31 and names ``cluster_steer``, whose slot model fails a slot that issues past 16 without switching out. With ``1 << 30`` the fault survived ``top_starve_scarce`` once the lanes' ready queues became first-in first-out and the traffic stream changed, because the longest stayed wait was 4,017 cycles, under the test's bound of 4,096. The rest of this paragraph gives the earlier runs, in which M44 set ``ISSUE_CAP`` to ``1 << 30``. That takes the cap out of the switch-out, out of the rule that opens a slot to joins and folds only while it has two issues left, and out of the count of slots in use that governs thin formations. Without the cap a slot stays in use for as long as joins refill it, and a thin slot can wait behind seven fuller ones for thousands of cycles. Its threads have all issued before, so they are active rather than ready, and only the stay-wait check times them. No load was then found on which the fault keeps a ready thread waiting over 4,096 cycles (see the table below), which is why ``top_starve_scarce`` runs with the stay-wait check on. With the cap its longest stayed wait was 70 cycles (53 in the window) over 1,307,620 stayed waits, with a mean of 1.3 cycles, and its longest ready wait 57 cycles. Without the cap a stayed thread of lane 7 waited 5,210 cycles during the drain, as the flows ended, and the test failed when that wait passed 4,096 cycles. Its longest ready wait was 1,094 cycles. A monitor of the scheduler's slot ages, bound for an earlier run of the same load and not part of the testbench, gave a slot wait of 5,209 cycles.
 
 A ready thread enters a slot only by a formation or a join. A formation needs an empty slot, which only a switch-out leaves, and the cycle after a switch-out is an issue cycle that no slot in rotation claims, so the fullest waiting slot issues then. A join goes to the fullest open slot with its lane free, so it reaches a thin waiting slot only when every fuller open slot already holds that lane. Each join raises the waiting slot's count, which no write-back lowers, while every slot that issues loses the lanes whose windows end at its write-back (a window lasts 16 steps), so a waiting slot that takes joins soon becomes the fullest ready slot. The longest ready wait, 1,679 cycles, was in a slot that took five joins while every slot in rotation still came to its pick with more threads. Without bank conflicts the longest was 1,461 cycles, in a slot formed after a switch-out with two threads, which took no joins and waited until a slot in rotation came to its pick with fewer threads.
 
-The table gives the longest ready wait of each run, the longest wait of a ready slot where the monitor of the slot ages was bound for the run, and the longest stayed wait where the stay-wait check was on. The rows that give a number of flows use the load of ``top_starve_scarce`` with those flows and a window of 10,000 to 60,000 cycles. At any smaller oldest-first bound the fallback limits the wait of a slot to the bound plus 24 cycles, whatever the cap.
+``top_starve_long`` catches the fault without the cap. In ``make mutants ROWS=M45`` (164 seconds, 151 seconds of CPU with the compile of the mutant's copy) the first ready wait passed 4,096 cycles 9,000 cycles into the window, and 9 ready waits and 18 stayed waits passed it in all. The longest ready wait was 22,153 cycles and the longest stayed wait 10,204 cycles, with 6.0 threads resident per lane on average. With the cap, ``make test ONLY=top_starve_long`` gave a longest ready wait of 54 cycles and a longest stayed wait of 94 cycles, in 122 seconds of CPU with a fresh compile. The waits depend closely on the load. The other ``top_starve_long`` rows of the table below were run by hand with the seed or the plusargs changed, on copies of the tree with and without the fault, and each ran its full 60,000-cycle window. At seed 59 a single wait passed the bound, 49,000 cycles into the window, and it was still open at the end of the window. Shorter or longer segments kept every wait without the cap under 2,200 cycles, and so did 114 flows, on which fewer threads were resident per lane (4.2 and 5.2).
+
+The table gives the longest ready wait of each run, the longest wait of a ready slot where the monitor of the slot ages was bound for the run, and the longest stayed wait where the stay-wait check was on. The rows that give a number of flows use the load of ``top_starve_scarce`` with those flows and a window of 10,000 to 60,000 cycles. The rows that give segment lengths use the load of ``top_starve_long`` with those lengths. At any smaller oldest-first bound the fallback limits the wait of a slot to the bound plus 24 cycles, whatever the cap.
 
 .. list-table:: Waits without the 16-issue cap, oldest-first bound 65,535
    :header-rows: 1
@@ -575,6 +580,34 @@ The table gives the longest ready wait of each run, the longest wait of a ready 
      - 2,624
      - not measured
      - not measured
+   * - ``top_starve_long``, seed 58
+     - 54
+     - 22,153
+     - not measured
+     - not measured
+     - 94
+     - 10,204
+   * - ``top_starve_long``, seeds 59, 60 and 61
+     - 54 to 68
+     - 15,043 to 26,924
+     - not measured
+     - not measured
+     - 73 to 88
+     - 5 to 5,902
+   * - Segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 and 4,096 to 8,192 bytes, seeds 58 and 59
+     - not run
+     - 8 to 1,219
+     - not measured
+     - not measured
+     - not run
+     - 1 to 2,167
+   * - 114 flows, segments of 2,048 to 4,096 and 3,072 to 6,144 bytes, seed 58
+     - not run
+     - 8
+     - not measured
+     - not measured
+     - not run
+     - 2 and 4
 
 ``make test J=3 TEST_TIMEOUT=5400 ONLY="top_progress_full la_progress_full"``, run with the four throughput and utilization tests of each top, passed on both tops at full size (808 and 1,430 seconds), with every packet and event of the drain checked. In the 100,000-cycle window of ``top_progress_full`` 1,601,178 waits closed, the longest of 72 cycles (mean 5.7), with 32.0 threads resident per lane on average and at least 24 in every lane-cycle. Its histogram in cycles was 0-7: 1,243,315, 8-15: 346,382, 16-31: 10,012, 32-63: 1,439 and 64-127: 30, and the longest wait of the whole run was also 72 cycles. In ``la_progress_full`` 1,286,285 waits closed in the window, the longest of 90 cycles (mean 5.3), with 32.0 threads resident per lane, 4,356 records that filled the completion ring, and a histogram of 1,108,725, 171,033, 6,031, 481 and 15 in the same bins. The longest wait from a pop out of the ready FIFO to the first issue was 67 cycles on the inline top and 53 on the lookaside top.
 
@@ -763,7 +796,7 @@ The Murphi models and their results are described in the Texoma-DFA protocol mod
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs, each a one-line fault except M38 and M42, which change adjacent lines. ``dv/mutants/draw.py`` drew 30 lines once, with a fixed seed, across the units in proportion to their logic and half of them in control logic, and picked each fault from a fixed list of operators. A row gives the old and the new text of its line, which never change, and the test that must fail with the fault in place. M38, M42, M43 and M44 were written by hand, to show that the progress monitors fail when a thread is kept waiting (see Progress). M06 left the table when the match unit's head selection was rewritten and its line was gone.
+The mutant table ``dv/mutants/mutants.tsv`` holds 34 deliberate test bugs, each a one-line fault except M38 and M42, which change adjacent lines. ``dv/mutants/draw.py`` drew 30 lines once, with a fixed seed, across the units in proportion to their logic and half of them in control logic, and picked each fault from a fixed list of operators. A row gives the old and the new text of its line, which never change, and the test that must fail with the fault in place. M38, M42, M43, M44 and M45 were written by hand, to show that the progress monitors fail when a thread is kept waiting (see Progress). M06 left the table when the match unit's head selection was rewritten and its line was gone.
 
 ``make mutants`` applies every row to its own copy of the tree under ``build/mutants/``, checks that the copy still elaborates, and runs the row's test, which must first pass without the fault. A row is killed when its test fails. ``make mutants ROWS="M16 M24" J=2`` runs the named rows only. The last column marks the rows that are not expected to fail their test:
 
@@ -780,7 +813,7 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs, each 
      - Rows
      - Which
    * - Killed
-     - 26
+     - 27
      - Every row not listed below
    * - Equivalent
      - 5
@@ -792,7 +825,7 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 33 deliberate test bugs, each 
      - 0
      -
 
-``make mutants ROWS="M42 M38" J=1`` killed M38 and M42 with ``top_ready_order`` (59 and 114 seconds) by the order check, each with one error and a log of about 7 KB. With M38, 28,951 of 86,875 pops were out of order and the worst passed over 20 earlier entries. With M42, 1,580 of 85,312 pops were out of order and the worst passed over 12. Both faults pass ``top_progress``, whose longest waits were 209 and 137 cycles with them, against 132 cycles without a fault. An earlier run of ``make mutants``, before the ready FIFO, killed M43 with ``top_starve_oldest`` (212 seconds) by the pop-to-issue check, with waits of 41 to 50 cycles against a limit of 38. ``make mutants-ci ROWS=M44 J=2`` killed M44 with ``top_starve_scarce`` (147 seconds, 285 seconds of CPU with the compile of the mutant's copy) by the stay-wait check, with a stayed thread that had not issued 4,141 cycles after its write-back. The test passed without the fault in the same run, with 250 seconds of CPU. Before M38 was added, ``make mutants-ci J=4 MUTANT_TIMEOUT=900`` passed on the shared machine in 12 minutes, with 23 rows killed, 5 equivalent and 2 waived. An earlier run with a ``MUTANT_TIMEOUT`` of 300 seconds, while about 30 jobs shared the eight cores, failed after 17 minutes: the baseline runs of ``cluster_random``, ``top_backpressure``, ``top_counters`` and ``top_regs`` took longer than the limit, so their seven rows did not run. The default is now 900 seconds.
+``make mutants ROWS="M42 M38" J=1`` killed M38 and M42 with ``top_ready_order`` (59 and 114 seconds) by the order check, each with one error and a log of about 7 KB. With M38, 28,951 of 86,875 pops were out of order and the worst passed over 20 earlier entries. With M42, 1,580 of 85,312 pops were out of order and the worst passed over 12. Both faults pass ``top_progress``, whose longest waits were 209 and 137 cycles with them, against 132 cycles without a fault. An earlier run of ``make mutants``, before the ready FIFO, killed M43 with ``top_starve_oldest`` (212 seconds) by the pop-to-issue check, with waits of 41 to 50 cycles against a limit of 38. ``make mutants ROWS=M45 MUTANT_BASELINE=build/test J=1`` killed M45 with ``top_starve_long`` (164 seconds) by the ready-wait check, taking the test's result without the fault from ``make test ONLY=top_starve_long``. A call of ``dv/mutants/run.py`` with ``--ci --rows M45 --keep``, the options of ``make mutants-ci ROWS=M45`` with the mutant's copy kept, selected the row and killed it in the same way, and its log gave the waits given in Progress. Before the ready FIFO, ``make mutants-ci ROWS=M44 J=2`` killed M44, then a slot without the cap, with ``top_starve_scarce`` (147 seconds, 285 seconds of CPU with the compile of the mutant's copy) by the stay-wait check, with a stayed thread that had not issued 4,141 cycles after its write-back. The test passed without the fault in the same run, with 250 seconds of CPU. Before M38 was added, ``make mutants-ci J=4 MUTANT_TIMEOUT=900`` passed on the shared machine in 12 minutes, with 23 rows killed, 5 equivalent and 2 waived. An earlier run with a ``MUTANT_TIMEOUT`` of 300 seconds, while about 30 jobs shared the eight cores, failed after 17 minutes: the baseline runs of ``cluster_random``, ``top_backpressure``, ``top_counters`` and ``top_regs`` took longer than the limit, so their seven rows did not run. The default is now 900 seconds.
 
 The ingress and payload buffer rows are caught by the unit tests of ``dv/unit/ingress``: M21 by ``ingress_same_set``, M22 by ``ingress_basic`` and M24 by ``pb_row_ends``. In M24 a window that ends exactly at a row end also claims the next row's bank, so it waits for, or blocks, a requester of that bank. The testbench catches it because a window may be refused only for a bank that it needs.
 

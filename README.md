@@ -151,14 +151,14 @@ In `top_utilization_full` the slots split into 69.3% stepped, 3.4% lost a bank, 
 
 The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,243,315, 346,382, 10,012, 1,439 and 30 times, and in that of `la_progress_full` 1,108,725, 171,033, 6,031, 481 and 15 times, with none longer. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
-`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 20 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 33 deliberate test bugs of the mutant table, 26 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), and 2 are waived with their reasons (M05, M33). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. With the ready FIFO and the present traffic stream no progress test catches a slot without the cap (see Known issues).
+`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 20 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 34 deliberate test bugs of the mutant table, 27 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), and 2 are waived with their reasons (M05, M33). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
 - Lane utilization is missed on the inline top: `top_utilization_full` gives 69.3% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.0%. With 6.4 threads resident per lane and the payload buffer full, 16.8% of the slots are empty because the lane's thread is in another warp and 5.6% wait for a window. The steering, hold and lane balance design and the credit-based L2 path raised the figure from 67.7% to 69.0% before the ready queues became first-in first-out.
-- No progress test is known to fail when the 16-issue switch-out cap is removed. `top_starve_scarce` caught that fault by its stay-wait check, with a stayed wait of 5,210 cycles, until the lanes' ready queues became first-in first-out and the traffic stream changed. In the last run of `.ci/run` the fault survived, with a longest stayed wait of 4,017 cycles against the 4,096 of the test's bound (88 cycles with the cap). A 40,000-cycle window and the seeds 58 and 59 gave 1,881, 2,516 and 2,225 cycles. Mutant M44 is therefore a cap of 31 issues, caught by the slot model of the cluster testbench in `cluster_steer`, and not a slot without a cap caught by a progress test.
+- A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - `.ci/run` takes 70 minutes on eight cores, against the half-hour aim. The tests alone take 42 minutes (20,016 s of CPU), the longest being `top_counters_stall` (542 s of CPU), and each simulator run started with one thread uses about 1.3 cores. Clearing the simulator cache's slow marks made the slowest runs faster but not the suite as a whole. A linked run of `la_random_3` still takes about 2.5 ms of CPU per cycle, against 1.0 ms on the tree before the L2 request path changed, and that slowdown has not been found.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.61 useful steps per cycle, 43.2% and 41.2% of the issue slots useful in the last run of `make test ONLY="top_throughput top_utilization top_utilization_mix"`).
 - Neither top meets the 2,500 ps clock in the layout estimate of `make synth`, on one-level wire paths into and out of the transition pipeline. Both tops were synthesized from the same RTL. The inline top misses by 64 ps on the hot-row arbiter's served lanes into the pipeline (`lane_served_r` to `i_hot_served`), by 19 ps on the MSHR wake register out of it (`wake_r` to `o_wake`) and by 14 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`). The lookaside top misses on the same three paths, by 26, 17 and 14 ps. An earlier synthesis of the inline top on the merged build, before the MSHR block took the L2's port-open flag into a flop of its own, missed by 92 ps on that flag (`init_done_r` to `i_l2_req_open`). The per-unit border report of the results files times every border bit over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -632 ps on the operand collector's border), and the layout estimate is the figure to meet. The routable register-file tiles that replaced `fakeregfile_128x64` raise the macro count of the inline top from 8,052 to 15,852 and its macro area from 1.71 to 2.21 mm2, and the L2 grows from 98,091 to 120,933 flops with its input and response queues (`syn/results_txd_*.txt` list each unit before and after). `make synth-unit-txd_cluster` synthesizes one cluster alone with its transition pipeline built apart, as the tops build it. On the present RTL it misses by 24.5 ps on the wake path and meets both hot-row paths, which therefore miss only at the scale of the whole top.
