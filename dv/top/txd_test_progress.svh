@@ -286,8 +286,9 @@ class txd_test_progress extends txd_test_perf;
   // fuller ones that seldom empty, at a switch threshold of one lane and the largest oldest-first bound.
   // +HELD limits the segments queued or held in the block (0 for no limit), and +STAY_WAIT=1 also times
   // the threads that stay in their slot, which a slot that never switches out keeps waiting.
-  // +LEN_MIN and +LEN_MAX set the segment lengths. +DRAIN=0 resets the block after the window instead
-  // of draining it, because segments of several KiB take tens of thousands of cycles to drain.
+  // +FLOWS replaces the 114 flows, and +LEN_MIN and +LEN_MAX set the segment lengths. +DRAIN=0 resets
+  // the block after the window instead of draining it, because segments of several KiB take tens of
+  // thousands of cycles to drain.
   task run_starve_scarce();
     logic [31:0] issued;
     int value;
