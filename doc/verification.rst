@@ -523,7 +523,7 @@ In ``dv/mutants/mutants.tsv`` M45 sets ``ISSUE_CAP`` to ``1 << 30`` and names ``
 
 A ready thread enters a slot only by a formation or a join. A formation needs an empty slot, which only a switch-out leaves, and the cycle after a switch-out is an issue cycle that no slot in rotation claims, so the fullest waiting slot issues then. A join goes to the fullest open slot with its lane free, so it reaches a thin waiting slot only when every fuller open slot already holds that lane. Each join raises the waiting slot's count, which no write-back lowers, while every slot that issues loses the lanes whose windows end at its write-back (a window lasts 16 steps), so a waiting slot that takes joins soon becomes the fullest ready slot. The longest ready wait, 1,679 cycles, was in a slot that took five joins while every slot in rotation still came to its pick with more threads. Without bank conflicts the longest was 1,461 cycles, in a slot formed after a switch-out with two threads, which took no joins and waited until a slot in rotation came to its pick with fewer threads.
 
-``top_starve_long`` catches the fault without the cap. In ``make mutants ROWS=M45`` (164 seconds, 151 seconds of CPU with the compile of the mutant's copy) the first ready wait passed 4,096 cycles 9,000 cycles into the window, and 9 ready waits and 18 stayed waits passed it in all. The longest ready wait was 22,153 cycles and the longest stayed wait 10,204 cycles, with 6.0 threads resident per lane on average. With the cap, ``make test ONLY=top_starve_long`` gave a longest ready wait of 54 cycles and a longest stayed wait of 94 cycles, in 122 seconds of CPU with a fresh compile. The waits depend closely on the load. The other ``top_starve_long`` rows of the table below were run by hand with the seed or the plusargs changed, on copies of the tree with and without the fault, and each ran its full 60,000-cycle window. At seed 59 a single wait passed the bound, 49,000 cycles into the window, and it was still open at the end of the window. Shorter or longer segments kept every wait without the cap under 2,200 cycles, and so did 114 flows, on which fewer threads were resident per lane (4.2 and 5.2).
+``top_starve_long`` catches the fault without the cap. In ``make mutants ROWS=M45`` (79 seconds, 101 seconds of CPU with the compile of the mutant's copy) the first ready wait passed 4,096 cycles 9,000 cycles into the window, and 9 ready waits and 18 stayed waits passed it in all. The longest ready wait was 22,153 cycles and the longest stayed wait 10,204 cycles, with 6.0 threads resident per lane on average. With the cap, ``make test ONLY=top_starve_long`` gave a longest ready wait of 54 cycles and a longest stayed wait of 94 cycles, in 107 seconds of CPU with a fresh compile. The waits depend closely on the load. The other ``top_starve_long`` rows of the table below were run by hand with the seed or the plusargs changed, on copies of the tree with and without the fault, and each ran its full 60,000-cycle window. At seed 59 a single wait passed the bound, 49,000 cycles into the window, and it was still open at the end of the window. Shorter or longer segments kept every wait without the cap under 2,200 cycles, and so did 114 flows, on which fewer threads were resident per lane (4.2 and 5.2).
 
 The table gives the longest ready wait of each run, the longest wait of a ready slot where the monitor of the slot ages was bound for the run, and the longest stayed wait where the stay-wait check was on. The rows that give a number of flows use the load of ``top_starve_scarce`` with those flows and a window of 10,000 to 60,000 cycles. The rows that give segment lengths use the load of ``top_starve_long`` with those lengths. At any smaller oldest-first bound the fallback limits the wait of a slot to the bound plus 24 cycles, whatever the cap.
 
@@ -825,7 +825,7 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 34 deliberate test bugs, each 
      - 0
      -
 
-``make mutants ROWS="M42 M38" J=1`` killed M38 and M42 with ``top_ready_order`` (59 and 114 seconds) by the order check, each with one error and a log of about 7 KB. With M38, 28,951 of 86,875 pops were out of order and the worst passed over 20 earlier entries. With M42, 1,580 of 85,312 pops were out of order and the worst passed over 12. Both faults pass ``top_progress``, whose longest waits were 209 and 137 cycles with them, against 132 cycles without a fault. An earlier run of ``make mutants``, before the ready FIFO, killed M43 with ``top_starve_oldest`` (212 seconds) by the pop-to-issue check, with waits of 41 to 50 cycles against a limit of 38. ``make mutants ROWS=M45 MUTANT_BASELINE=build/test J=1`` killed M45 with ``top_starve_long`` (164 seconds) by the ready-wait check, taking the test's result without the fault from ``make test ONLY=top_starve_long``. A call of ``dv/mutants/run.py`` with ``--ci --rows M45 --keep``, the options of ``make mutants-ci ROWS=M45`` with the mutant's copy kept, selected the row and killed it in the same way, and its log gave the waits given in Progress. Before the ready FIFO, ``make mutants-ci ROWS=M44 J=2`` killed M44, then a slot without the cap, with ``top_starve_scarce`` (147 seconds, 285 seconds of CPU with the compile of the mutant's copy) by the stay-wait check, with a stayed thread that had not issued 4,141 cycles after its write-back. The test passed without the fault in the same run, with 250 seconds of CPU. Before M38 was added, ``make mutants-ci J=4 MUTANT_TIMEOUT=900`` passed on the shared machine in 12 minutes, with 23 rows killed, 5 equivalent and 2 waived. An earlier run with a ``MUTANT_TIMEOUT`` of 300 seconds, while about 30 jobs shared the eight cores, failed after 17 minutes: the baseline runs of ``cluster_random``, ``top_backpressure``, ``top_counters`` and ``top_regs`` took longer than the limit, so their seven rows did not run. The default is now 900 seconds.
+``make mutants ROWS="M42 M38" J=1`` killed M38 and M42 with ``top_ready_order`` (59 and 114 seconds) by the order check, each with one error and a log of about 7 KB. With M38, 28,951 of 86,875 pops were out of order and the worst passed over 20 earlier entries. With M42, 1,580 of 85,312 pops were out of order and the worst passed over 12. Both faults pass ``top_progress``, whose longest waits were 209 and 137 cycles with them, against 132 cycles without a fault. An earlier run of ``make mutants``, before the ready FIFO, killed M43 with ``top_starve_oldest`` (212 seconds) by the pop-to-issue check, with waits of 41 to 50 cycles against a limit of 38. ``make mutants ROWS=M45 MUTANT_BASELINE=build/test J=1`` killed M45 with ``top_starve_long`` (79 seconds) by the ready-wait check, taking the test's result without the fault from ``make test ONLY=top_starve_long``. A call of ``dv/mutants/run.py`` with ``--ci --rows M45 --keep``, the options of ``make mutants-ci ROWS=M45`` with the mutant's copy kept, selected the row and killed it in the same way, and its log gave the waits given in Progress. Before the ready FIFO, ``make mutants-ci ROWS=M44 J=2`` killed M44, then a slot without the cap, with ``top_starve_scarce`` (147 seconds, 285 seconds of CPU with the compile of the mutant's copy) by the stay-wait check, with a stayed thread that had not issued 4,141 cycles after its write-back. The test passed without the fault in the same run, with 250 seconds of CPU. Before M38 was added, ``make mutants-ci J=4 MUTANT_TIMEOUT=900`` passed on the shared machine in 12 minutes, with 23 rows killed, 5 equivalent and 2 waived. An earlier run with a ``MUTANT_TIMEOUT`` of 300 seconds, while about 30 jobs shared the eight cores, failed after 17 minutes: the baseline runs of ``cluster_random``, ``top_backpressure``, ``top_counters`` and ``top_regs`` took longer than the limit, so their seven rows did not run. The default is now 900 seconds.
 
 The ingress and payload buffer rows are caught by the unit tests of ``dv/unit/ingress``: M21 by ``ingress_same_set``, M22 by ``ingress_basic`` and M24 by ``pb_row_ends``. In M24 a window that ends exactly at a row end also claims the next row's bank, so it waits for, or blocks, a requester of that bank. The testbench catches it because a window may be refused only for a bank that it needs.
 
