@@ -82,13 +82,15 @@ class txd_acct;
     return (longint'(cluster) << REQ_TAG_W) | longint'(tag);
   endfunction
 
-  // Payload pages by state
-  static longint unsigned pages[PAGE_STATES];
-  static longint unsigned pages_held;
+  // Payload pages by state, and the pages taken from the free list and not yet returned
+  static int pages[PAGE_STATES];
+  static int unsigned pages_in_use;
+  static int unsigned pages_in_use_max;
   static longint unsigned page_sum[PAGE_STATES + 1];
   static longint unsigned page_samples;
   static longint unsigned segments_done;
   static longint unsigned segments_started;
+  static int unsigned page_faults;
 
   static function void clear();
     lanes_hit = 0;
@@ -131,6 +133,7 @@ class txd_acct;
     l2_fill_wait = 0;
     foreach (page_sum[i]) page_sum[i] = 0;
     page_samples = 0;
+    pages_in_use_max = pages_in_use;
     cycles = 0;
   endfunction
 
@@ -159,21 +162,32 @@ class txd_acct;
     end
   endfunction
 
-  // Segments in the payload buffer, their pages, and the unfinished segments of each flow
-  static txd_page_e seg_state[int unsigned];
-  static int unsigned seg_pages[int unsigned];
-  static int unsigned page_owner[int unsigned];
+  // Segments in the payload buffer by arrival number, because a segment ID can be reused while the
+  // accounting still holds the segment. A page owned by arrival 0 is taken and not yet given to a segment.
+  static longint unsigned arrivals;
+  static txd_page_e seg_state[longint unsigned];
+  static int unsigned seg_pages[longint unsigned];
+  static int unsigned seg_id_of[longint unsigned];
+  static longint unsigned page_owner[int unsigned];
+  static bit page_filled[int unsigned];
   static int unsigned arriving[$];
-  static int unsigned flow_segs[int unsigned][$];
+  static longint unsigned flow_segs[int unsigned][$];
 
   static function void page_reset();
     foreach (pages[i]) pages[i] = 0;
-    pages_held = 0;
+    pages_in_use = 0;
+    pages_in_use_max = 0;
     seg_state.delete();
     seg_pages.delete();
+    seg_id_of.delete();
     page_owner.delete();
+    page_filled.delete();
     arriving.delete();
     flow_segs.delete();
+  endfunction
+
+  static function void page_fault(string text);
+    if (page_faults++ < 8) tb_error({"page accounting: ", text});
   endfunction
 
   static function void page_move(txd_page_e from, txd_page_e to, int unsigned count);
@@ -181,84 +195,150 @@ class txd_acct;
     pages[to] += count;
   endfunction
 
-  static function void page_written(int unsigned page);
-    if (page_owner.exists(page)) return;
-    page_owner[page] = '1;
+  static function void page_taken(int unsigned page);
+    if (page_owner.exists(page)) begin
+      page_fault($sformatf("page %0d taken from the free list while it is held", page));
+      return;
+    end
+    page_owner[page] = 0;
     arriving.push_back(page);
     pages[PAGE_ARRIVING]++;
-    pages_held++;
+    pages_in_use++;
   endfunction
 
-  // Give the pages written so far to the segment whose descriptor is written
-  static function void seg_arrived(int unsigned seg, int unsigned flow);
+  static function void page_written(int unsigned page);
+    if (!page_owner.exists(page)) begin
+      page_fault($sformatf("row written to page %0d, which is not taken from the free list", page));
+    end else if (page_owner[page] == 0) begin
+      page_filled[page] = 1'b1;
+    end
+  endfunction
+
+  static function void seg_retire(longint unsigned id);
+    seg_state.delete(id);
+    seg_pages.delete(id);
+    seg_id_of.delete(id);
+  endfunction
+
+  // Give the written pages to the segment whose descriptor is written. The descriptor is written with
+  // the segment's last row, so that row is taken first, and a page taken ahead stays with the next segment.
+  static function void seg_arrived(int unsigned seg, int unsigned flow, int unsigned first_page);
+    longint unsigned id = ++arrivals;
     txd_page_e state = flow_segs.exists(flow) && flow_segs[flow].size() > 0 ? PAGE_BEHIND_FLOW : PAGE_WAIT_THREAD;
-    seg_state[seg] = state;
-    seg_pages[seg] = arriving.size();
-    foreach (arriving[i]) page_owner[arriving[i]] = seg;
-    page_move(PAGE_ARRIVING, state, arriving.size());
-    arriving.delete();
-    flow_segs[flow].push_back(seg);
+    int unsigned count = 0;
+    int unsigned ahead[$];
+    foreach (arriving[i]) begin
+      int unsigned page = arriving[i];
+      if (page_filled.exists(page)) begin
+        if (count == 0 && page != first_page) begin
+          page_fault($sformatf("segment %0d starts at page %0d, and page %0d was written ahead of it", seg,
+                               first_page, page));
+        end
+        page_owner[page] = id;
+        page_filled.delete(page);
+        count++;
+      end else begin
+        ahead.push_back(page);
+      end
+    end
+    arriving = ahead;
+    seg_state[id] = state;
+    seg_pages[id] = count;
+    seg_id_of[id] = seg;
+    page_move(PAGE_ARRIVING, state, count);
+    flow_segs[flow].push_back(id);
   endfunction
 
-  static function void thread_created(int unsigned flow);
-    int unsigned seg;
+  static function void thread_created(int unsigned seg, int unsigned flow);
+    longint unsigned id;
     if (!flow_segs.exists(flow) || flow_segs[flow].size() == 0) return;
-    seg = flow_segs[flow][0];
-    if (seg_state[seg] != PAGE_WAIT_THREAD) return;
-    seg_state[seg] = PAGE_SCANNING;
-    page_move(PAGE_WAIT_THREAD, PAGE_SCANNING, seg_pages[seg]);
+    id = flow_segs[flow][0];
+    if (seg_id_of[id] != seg || seg_state[id] != PAGE_WAIT_THREAD) return;
+    seg_state[id] = PAGE_SCANNING;
+    page_move(PAGE_WAIT_THREAD, PAGE_SCANNING, seg_pages[id]);
     segments_started++;
   endfunction
 
   static function void seg_finished(int unsigned seg, int unsigned flow);
-    if (!seg_state.exists(seg)) return;
-    page_move(seg_state[seg], PAGE_SCANNED, seg_pages[seg]);
-    seg_state[seg] = PAGE_SCANNED;
-    segments_done++;
-    if (!flow_segs.exists(flow)) return;
-    for (int i = 0; i < flow_segs[flow].size(); i++) begin
-      if (flow_segs[flow][i] == seg) begin
-        flow_segs[flow].delete(i);
-        break;
+    longint unsigned id;
+    int index = -1;
+    if (flow_segs.exists(flow)) begin
+      for (int i = 0; i < flow_segs[flow].size(); i++) begin
+        if (seg_id_of[flow_segs[flow][i]] == seg) begin
+          index = i;
+          break;
+        end
       end
     end
+    if (index < 0) begin
+      page_fault($sformatf("segment %0d of flow %0d finished, and the accounting holds no such segment", seg, flow));
+      return;
+    end
+    id = flow_segs[flow][index];
+    flow_segs[flow].delete(index);
+    page_move(seg_state[id], PAGE_SCANNED, seg_pages[id]);
+    seg_state[id] = PAGE_SCANNED;
+    segments_done++;
+    if (seg_pages[id] == 0) seg_retire(id);
+
+    // Let the flow's next segment wait for its thread
     if (flow_segs[flow].size() == 0) begin
       flow_segs.delete(flow);
     end else if (seg_state[flow_segs[flow][0]] == PAGE_BEHIND_FLOW) begin
-      seg = flow_segs[flow][0];
-      seg_state[seg] = PAGE_WAIT_THREAD;
-      page_move(PAGE_BEHIND_FLOW, PAGE_WAIT_THREAD, seg_pages[seg]);
+      id = flow_segs[flow][0];
+      seg_state[id] = PAGE_WAIT_THREAD;
+      page_move(PAGE_BEHIND_FLOW, PAGE_WAIT_THREAD, seg_pages[id]);
     end
   endfunction
 
   static function void page_freed(int unsigned page);
-    int unsigned seg;
-    if (!page_owner.exists(page)) return;
-    seg = page_owner[page];
+    longint unsigned id;
+    if (!page_owner.exists(page)) begin
+      page_fault($sformatf("page %0d returned to the free list while it is not held", page));
+      return;
+    end
+    id = page_owner[page];
     page_owner.delete(page);
-    pages_held--;
-    if (seg_state.exists(seg)) begin
-      pages[seg_state[seg]]--;
-      if (--seg_pages[seg] == 0 && seg_state[seg] == PAGE_SCANNED) begin
-        seg_state.delete(seg);
-        seg_pages.delete(seg);
-      end
-    end else begin
+    pages_in_use--;
+    if (id == 0) begin
       foreach (arriving[i]) begin
         if (arriving[i] == page) begin
           arriving.delete(i);
           break;
         end
       end
+      page_filled.delete(page);
       pages[PAGE_ARRIVING]--;
+      return;
+    end
+    pages[seg_state[id]]--;
+    seg_pages[id]--;
+    if (seg_pages[id] == 0 && seg_state[id] == PAGE_SCANNED) seg_retire(id);
+  endfunction
+
+  // Check that the states add up to the pages taken and that these are the pages off the buffer's free list
+  static function void page_check(int unsigned free_pages);
+    int total = 0;
+    foreach (pages[i]) begin
+      txd_page_e state = txd_page_e'(i);
+      if (pages[i] < 0) page_fault($sformatf("%0d pages in state %s", pages[i], state.name()));
+      total += pages[i];
+    end
+    if (total != int'(pages_in_use)) begin
+      page_fault($sformatf("the states add up to %0d pages, and %0d pages are taken", total, pages_in_use));
+    end
+    if (pages_in_use + free_pages != NUM_PAGES) begin
+      page_fault($sformatf("%0d pages are taken and the buffer has %0d free, of %0d", pages_in_use, free_pages,
+                           NUM_PAGES));
     end
   endfunction
 
   static function void page_sample();
     if (!open) return;
     foreach (pages[i]) page_sum[i] += pages[i];
-    page_sum[PAGE_STATES] += NUM_PAGES - pages_held;
+    page_sum[PAGE_STATES] += NUM_PAGES - pages_in_use;
     page_samples++;
+    if (pages_in_use > pages_in_use_max) pages_in_use_max = pages_in_use;
   endfunction
 
   // Instance index that follows NAME[ in a hierarchical path
@@ -380,18 +460,17 @@ class txd_acct;
     end
 
     // Payload pages
-    foreach (page_sum[i]) page_total += real'(page_sum[i]);
-
-    // Withhold the split where the states do not add up to the buffer, as on the lookaside top
-    if (page_samples > 0 && (page_total / real'(page_samples) > real'(NUM_PAGES) + 0.5 ||
-                             page_total / real'(page_samples) < real'(NUM_PAGES) - 0.5)) begin
-      tb_note($sformatf("  pages by state: not given, the states add up to %.1f pages against the buffer's %0d",
-                        page_total / real'(page_samples), NUM_PAGES));
+    if (page_samples == 0) begin
+      tb_error($sformatf("%s: the page monitor saw no cycle of the window; it is not bound", what));
       return;
     end
+    foreach (page_sum[i]) page_total += real'(page_sum[i]);
     foreach (page_names[i]) begin
       tb_note($sformatf("  pages %s: %.1f (%.1f%%)", page_names[i], per(page_sum[i], page_samples),
                         page_total > 0 ? 100.0 * real'(page_sum[i]) / page_total : 0.0));
     end
+    tb_note($sformatf("  payload held in the buffer: %.1f KiB on average, %.1f KiB at most, of %0d KiB",
+                      (real'(NUM_PAGES) - per(page_sum[PAGE_STATES], page_samples)) * real'(PAGE_BYTES) / 1024.0,
+                      real'(pages_in_use_max) * real'(PAGE_BYTES) / 1024.0, NUM_PAGES * PAGE_BYTES / 1024));
   endfunction
 endclass

@@ -12,7 +12,7 @@ module txd_acct_create_mon
 
   always @(posedge i_clk) begin
     if (i_rst_n && i_create_valid && o_create_ready) begin
-      txd_tb_pkg::txd_acct::thread_created(int'(i_create.flow_id));
+      txd_tb_pkg::txd_acct::thread_created(int'(i_create.seg_id), int'(i_create.flow_id));
     end
   end
 
