@@ -437,11 +437,11 @@ Monitors bound through the full-size file lists (``dv/top/txd_acct_*.sv``) accou
 * the resident and ready threads per lane, as the mean over all lanes and the lowest and highest lane means.
 * L1, hot-row and L2 hits and misses and DRAM lines per useful step. A line that the L2 answers after a DRAM read of it arrived counts as an L2 miss.
 * the mean number of L1 MSHRs that wait for their line, and the time from an L1 miss to the wake of its thread, split for L2 hits and DRAM reads into the wait for the L2 request, the time in the L2 and DRAM, and the time from the fill to the wake.
-* the payload pages that are being written, pending behind a segment of the same flow, waiting for a thread, scanning, scanned and waiting for release, and free.
+* the payload pages that are being written, pending behind a segment of the same flow, waiting for a thread, scanning, scanned and waiting for release, and free, and the payload held in the buffer. A page is counted from its pop off the free list until it is returned. In every cycle from reset the page monitor checks that the states add up to the pages taken, that no state is negative, and that the pages taken and the free count of the ingress make up the buffer. A failed check fails the test.
 
 Every target test fails when no segment is completed (a packet released on the inline top, a segment record written on the lookaside top) for 20,000 cycles while segments are in the block, from the start of the traffic to the end of the window.
 
-``la_record_gap`` in ``dv/lookaside/full.list`` runs on one cluster and is also run by name. Its first segment plants a 328-byte literal whose rows no cache holds yet, so that segment takes one DRAM read per byte, and 240 short segments of other flows follow it. It fails unless every other segment has completed at least 20,000 cycles before that first one, because records of different flows have no order between them.
+``la_record_gap`` in ``dv/lookaside/full.list`` runs on one cluster and is also run by name. Its first segment plants a 328-byte literal whose rows no cache holds yet, so that segment takes one DRAM read per byte, and 240 short segments of other flows follow it. It fails unless every other segment has completed at least 20,000 cycles before that first one, because records of different flows have no order between them. Its file list binds the accounting monitors, so the page checks also run on one cluster.
 
 Both variants scan the same tables and the same traffic, and report the same figures. On the lookaside top the traffic is posted as descriptors to rings of 1,024 entries. The host memory model answers reads after 200 cycles at one beat a cycle with no stalls, the host returns completion entries every 16 records, and half of the payloads start at a random byte offset. There the payload held is counted from the DMA read of a payload line to the write of its segment record.
 

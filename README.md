@@ -145,9 +145,11 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Layout of the reduced build, `txd_egress_inline` alone | 28,959 cells, 45.1% utilization; setup slack +1,220.8 and +1,426.4 ps, hold +44.4 and +9.4 ps, no DRC violation, routed netlist proved equivalent, 18.4 minutes | 2,500 ps at both corners | reduced | `make pnr-txd_egress_inline` |
 | Layout of the reduced build, `txd_opcoll` alone | 21,122 cells, 44.7% utilization; setup slack +1,080.0 and +1,446.1 ps, hold +57.2 and +19.0 ps, no DRC violation, routed netlist proved equivalent, 5.4 minutes | 2,500 ps at both corners | reduced | `make pnr-txd_opcoll` |
 
-The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 48.0% stepped, 1.9% missed in the L1, 9.1% lost a bank, 9.1% empty beside a ready thread, 24.6% empty because the lane's thread is in another warp, 6.2% parked on a miss, 1.2% otherwise. A thread steps every 11.7 cycles, with 6.43 threads resident per lane (lane means from 5.83 to 7.07, standard deviation 0.54). The L2 takes 1.99 lookups per cycle, of which 93.8% hit, 0.2% merge into a pending read and 6.0% miss, and the DRAM reads 0.0019 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 48.7 cycles: 3.4 waiting for the L2 request, 40.3 in the L2 (5.8 to enter the bank, 17.9 in it, 16.6 back to the fill) and 5.0 from the fill to the wake. One answered by DRAM takes 248.1 cycles (2.9, 240.2 and 5.0). The L1 MSHRs are 28.9 of 32 open on average, 2.19 of them not yet sent. The payload buffer holds 86.3% of its pages in scan and 11.0% pending behind a segment of the same flow, and the input is held 47.9% of the cycles.
+The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 48.0% stepped, 1.9% missed in the L1, 9.1% lost a bank, 9.1% empty beside a ready thread, 24.6% empty because the lane's thread is in another warp, 6.2% parked on a miss, 1.2% otherwise. A thread steps every 11.7 cycles, with 6.43 threads resident per lane (lane means from 5.83 to 7.07, standard deviation 0.54). The L2 takes 1.99 lookups per cycle, of which 93.8% hit, 0.2% merge into a pending read and 6.0% miss, and the DRAM reads 0.0019 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 48.7 cycles: 3.4 waiting for the L2 request, 40.3 in the L2 (5.8 to enter the bank, 17.9 in it, 16.6 back to the fill) and 5.0 from the fill to the wake. One answered by DRAM takes 248.1 cycles (2.9, 240.2 and 5.0). The L1 MSHRs are 28.9 of 32 open on average, 2.19 of them not yet sent. The payload buffer holds 87.9% of its pages in scan and 11.2% pending behind a segment of the same flow, and the input is held 47.9% of the cycles.
 
 In `top_utilization_full` the slots split into 69.3% stepped, 3.4% lost a bank, 4.3% empty beside a ready thread, 16.8% empty because the lane's thread is in another warp, 5.6% waiting for a window and 0.6% otherwise. A thread steps every 9.0 cycles with 6.39 threads resident per lane (6.08 to 6.72, standard deviation 0.23), 94.5% of the steps are served by the hot-row table, and the input is held 27.9% of the cycles because the payload buffer is full. In `top_utilization_mix_full` 68.7% of the slots stepped and 0.3% missed in the L1, 16.8% are empty because the lane's thread is in another warp, 5.0% beside a ready thread and 4.6% lost a bank, with 6.38 threads resident per lane (6.26 to 6.51) and the input held 28.5% of the cycles.
+
+In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`) the payload buffer holds 76.8% of its pages in scan, 22.6% pending behind a segment of the same flow, 0.5% waiting for a thread and 0.1% being written, with 1.9 of its 2,048 pages free on average. That is 511.5 KiB of payload on average and 512 KiB at most. No page waits for its release once scanned, because the lookaside top frees each page as soon as every group's thread has moved past it. The page monitor counts each page from its pop off the free list, and in every cycle of the run it found the states adding up to the pages taken, none of them negative, and the pages taken and the ingress free count making up the buffer. The test's own figure of payload held in the block, 672.2 KiB on average, counts a segment's payload from its DMA read to the write of its segment record, and so includes payload whose pages have already been freed.
 
 The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,243,315, 346,382, 10,012, 1,439 and 30 times, and in that of `la_progress_full` 1,108,725, 171,033, 6,031, 481 and 15 times, with none longer. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
@@ -164,7 +166,6 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - Neither top meets the 2,500 ps clock in the layout estimate of `make synth`, on one-level wire paths into and out of the transition pipeline. Both tops were synthesized from the same RTL. The inline top misses by 64 ps on the hot-row arbiter's served lanes into the pipeline (`lane_served_r` to `i_hot_served`), by 19 ps on the MSHR wake register out of it (`wake_r` to `o_wake`) and by 14 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`). The lookaside top misses on the same three paths, by 26, 17 and 14 ps. An earlier synthesis of the inline top on the merged build, before the MSHR block took the L2's port-open flag into a flop of its own, missed by 92 ps on that flag (`init_done_r` to `i_l2_req_open`). The per-unit border report of the results files times every border bit over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -632 ps on the operand collector's border), and the layout estimate is the figure to meet. The routable register-file tiles that replaced `fakeregfile_128x64` raise the macro count of the inline top from 8,052 to 15,852 and its macro area from 1.71 to 2.21 mm2, and the L2 grows from 98,091 to 120,933 flops with its input and response queues (`syn/results_txd_*.txt` list each unit before and after). `make synth-unit-txd_cluster` synthesizes one cluster alone with its transition pipeline built apart, as the tops build it. On the present RTL it misses by 24.5 ps on the wake path and meets both hot-row paths, which therefore miss only at the scale of the whole top.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
 - `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and none of them has been tried. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
-- The accounting of the lookaside top prints a payload held in the block above the buffer's 512 KiB (672 KiB in `la_utilization_full`) and gives no pages by state, because its page bookkeeping does not add up on that top. The inline top's accounting is not affected.
 - On a loaded machine the simulator can restart a long run after an internal fault, which makes that run several times slower.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
