@@ -125,7 +125,6 @@ module txd_mshr_props
   logic  [   L1_MSHR_W-1:0] lane_id         [NUM_LANES] [LANE_THREADS];
   logic  [  WORD_SEL_W-1:0] lane_word       [NUM_LANES] [LANE_THREADS];
   logic  [   NUM_LANES-1:0] lane_wake_valid;
-  logic  [   NUM_LANES-1:0] lane_wake_copy;
   wake_t                    lane_wake       [NUM_LANES];
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_view
@@ -136,7 +135,6 @@ module txd_mshr_props
         lane_word[l][e] = u_mshr.g_lane[l].u_lane.word_r[e];
       end
       lane_wake_valid[l] = u_mshr.g_lane[l].u_lane.wake_valid_r;
-      lane_wake_copy[l] = u_mshr.g_lane[l].u_lane.wake_port_valid_r;
       lane_wake[l] = u_mshr.g_lane[l].u_lane.wake_r;
     end
   end
@@ -669,8 +667,6 @@ module txd_mshr_props
   assert property (@(posedge i_clk) !i_rst_n || (fill_ok && req_ok));
   a_watch_data :
   assert property (@(posedge i_clk) !i_rst_n || watch_data_ok);
-  a_wake_copy :
-  assert property (@(posedge i_clk) !i_rst_n || lane_wake_copy == lane_wake_valid);
 
   // Reachability
   c_merge :

@@ -37,7 +37,8 @@ module txd_mshr
     input  logic       [ NUM_LANES-1:0] i_wake_ready,
     output wake_t                       o_wake           [NUM_LANES],
     output logic       [ NUM_LANES-1:0] o_wake_load,
-    output entry_t                      o_wake_load_entry[NUM_LANES]
+    output entry_t                      o_wake_load_entry[NUM_LANES],
+    output wake_t                       o_wake_load_wake [NUM_LANES]
 );
 
   localparam int FILL_DEPTH = 2;
@@ -300,6 +301,7 @@ module txd_mshr
         .i_wake_data  (wake_data_r),
         .o_load       (wake_load[l]),
         .o_load_entry (o_wake_load_entry[l]),
+        .o_load_wake  (o_wake_load_wake[l]),
         .o_remaining  (lane_remaining[l]),
         .o_wake_valid (o_wake_valid[l]),
         .i_wake_ready (i_wake_ready[l]),

@@ -16,6 +16,7 @@ module txd_mshr_lane
     input  line_t                   i_wake_data,
     output logic                    o_load,
     output entry_t                  o_load_entry,
+    output wake_t                   o_load_wake,
     output logic                    o_remaining,
     output logic                    o_wake_valid,
     input  logic                    i_wake_ready,
@@ -29,12 +30,10 @@ module txd_mshr_lane
   logic   [LANE_THREADS-1:0] pick;
   entry_t                    pick_entry;
   logic   [  WORD_SEL_W-1:0] pick_word;
+  wake_t                     load_wake;
   logic                      load;
   logic                      wake_valid_r;
   wake_t                     wake_r;
-
-  (* keep *)
-  logic                      wake_port_valid_r;
 
   // Select the first waiter of the MSHR being woken
   always_comb begin
@@ -53,8 +52,14 @@ module txd_mshr_lane
   end
 
   assign load = i_wake_active && (match != '0) && (!wake_valid_r || i_wake_ready);
+  assign load_wake = '{
+      entry: pick_entry,
+      word: i_wake_data[pick_word*WORD_W+:WORD_W],
+      err: i_wake_err
+  };
   assign o_load = load;
   assign o_load_entry = pick_entry;
+  assign o_load_wake = load_wake;
   assign o_remaining = (match & ~(load ? pick : '0)) != '0;
 
   // Record and retire waiters
@@ -79,40 +84,29 @@ module txd_mshr_lane
   end
 
   // Drive the wake output
-  // The valid is held twice. One copy feeds the load decision and its wide
-  // enables, the other drives only the port, so the net to the write-back
-  // stays short. The copy is kept so that synthesis does not merge the two.
+  // The cluster's write-back keeps its own copy of this register, loaded from
+  // the load outputs above, so that no wide decode hangs on a net that crosses
+  // the pipeline's border. This copy serves the pipeline's own port.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wake_valid_r      <= 1'b0;
-      wake_port_valid_r <= 1'b0;
+      wake_valid_r <= 1'b0;
     end else if (load) begin
-      wake_valid_r      <= 1'b1;
-      wake_port_valid_r <= 1'b1;
+      wake_valid_r <= 1'b1;
     end else if (i_wake_ready) begin
-      wake_valid_r      <= 1'b0;
-      wake_port_valid_r <= 1'b0;
+      wake_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      wake_r <= '{
-          entry: pick_entry,
-          word: i_wake_data[pick_word*WORD_W+:WORD_W],
-          err: i_wake_err
-      };
+      wake_r <= load_wake;
     end
   end
 
-  assign o_wake_valid = wake_port_valid_r;
+  assign o_wake_valid = wake_valid_r;
   assign o_wake = wake_r;
 
 `ifndef SYNTHESIS
-  a_wake_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_port_valid_r == wake_valid_r)
-  else $error("txd_mshr_lane: copies of the wake valid differ");
-
   a_park_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park |-> !valid_r[i_park_entry])
   else $error("txd_mshr_lane: entry %0d parked twice", i_park_entry);

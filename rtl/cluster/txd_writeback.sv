@@ -25,9 +25,11 @@ module txd_writeback
     output entry_t  o_s6_entry,
     output logic    o_s6_stay,
 
-    input  logic                     i_wake_valid,
+    input  logic                     i_wake_load,
+    input  wake_t                    i_wake_load_wake,
     output logic                     o_wake_ready,
-    input  wake_t                    i_wake,
+    output logic                     o_wake_valid,
+    output wake_t                    o_wake,
     input  svec_t                    i_wake_svec,
     input  logic                     i_wake_last_byte,
     input  logic                     i_wake_window_last,
@@ -209,6 +211,32 @@ module txd_writeback
     o_s5_rec.list       = s5_trans.list;
   end
 
+  // Hold the lane's wake
+  // The MSHR lane sends its waiter unregistered as the waiter leaves its list,
+  // and this register is the lane's wake register. The wake decode below then
+  // starts from a flop on this side of the pipeline's border.
+  logic  wake_valid_r;
+  wake_t wake_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_valid_r <= 1'b0;
+    end else if (i_wake_load) begin
+      wake_valid_r <= 1'b1;
+    end else if (o_wake_ready) begin
+      wake_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wake_load) begin
+      wake_r <= i_wake_load_wake;
+    end
+  end
+
+  assign o_wake_valid = wake_valid_r;
+  assign o_wake = wake_r;
+
   // Decode the wake
   logic wake_terr;
   logic wake_done;
@@ -217,17 +245,17 @@ module txd_writeback
   logic wake_use_shared;
   logic wake_ok;
 
-  assign wake_trans = trans_t'(i_wake.word);
-  assign wake_terr = i_wake.err || table_error(wake_trans.next_state, i_wake_state_bits);
+  assign wake_trans = trans_t'(wake_r.word);
+  assign wake_terr = wake_r.err || table_error(wake_trans.next_state, i_wake_state_bits);
   assign wake_done = i_wake_last_byte || wake_terr;
   assign wake_need_rec = (wake_trans.accept && !wake_terr) || wake_done;
-  assign wake_use_reserve = wake_need_rec && !i_reserve_busy[i_wake.entry];
-  assign wake_use_shared = wake_need_rec && i_reserve_busy[i_wake.entry] && i_shared_ok;
+  assign wake_use_reserve = wake_need_rec && !i_reserve_busy[wake_r.entry];
+  assign wake_use_shared = wake_need_rec && i_reserve_busy[wake_r.entry] && i_shared_ok;
   assign wake_ok = !wake_need_rec
       || ((wake_use_reserve || wake_use_shared) && (i_queue_free >= 3'd1));
 
   assign o_wake_ready = i_enable && wake_ok;
-  assign o_wake_fire = i_wake_valid && o_wake_ready;
+  assign o_wake_fire = wake_valid_r && o_wake_ready;
   assign o_wake_to_fetch = !wake_done && i_wake_window_last;
   assign o_wake_to_ending = wake_done;
   assign o_wake_push = o_wake_fire && wake_need_rec;
@@ -245,7 +273,7 @@ module txd_writeback
     o_wake_rec.accept     = wake_trans.accept && !wake_terr;
     o_wake_rec.last       = wake_done;
     o_wake_rec.reserve    = wake_use_reserve;
-    o_wake_rec.tid.entry  = i_wake.entry;
+    o_wake_rec.tid.entry  = wake_r.entry;
     o_wake_rec.seg_offset = o_wake_wsvec.offset;
     o_wake_rec.group      = i_wake_svec.group;
     o_wake_rec.gidx       = i_wake_svec.gidx;
@@ -268,12 +296,10 @@ module txd_writeback
       i_result
   ))
   else $error("txd_writeback: registered result differs from the one sent");
-  a_wake_stable :
+  a_wake_load_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wake_valid && !o_wake_ready |=> i_wake_valid && $stable(
-      i_wake
-  ))
-  else $error("txd_writeback: wake changed while waiting");
+      i_wake_load |-> !wake_valid_r || o_wake_ready)
+  else $error("txd_writeback: wake loaded over one not taken");
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (3'(o_s5_push) + 3'(o_wake_push)) <= i_queue_free)

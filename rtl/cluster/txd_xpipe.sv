@@ -26,6 +26,7 @@ module txd_xpipe
     output wake_t                     o_wake           [ NUM_LANES],
     output logic      [NUM_LANES-1:0] o_wake_load,
     output entry_t                    o_wake_load_entry[ NUM_LANES],
+    output wake_t                     o_wake_load_wake [ NUM_LANES],
     output logic                      o_l2_req_valid,
     output l2_req_t                   o_l2_req,
     input  logic                      i_l2_req_open,
@@ -341,7 +342,8 @@ module txd_xpipe
       .i_wake_ready     (i_wake_ready),
       .o_wake           (o_wake),
       .o_wake_load      (o_wake_load),
-      .o_wake_load_entry(o_wake_load_entry)
+      .o_wake_load_entry(o_wake_load_entry),
+      .o_wake_load_wake (o_wake_load_wake)
   );
 
 `ifndef SYNTHESIS
