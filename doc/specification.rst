@@ -178,6 +178,8 @@ The loop from reading a thread's state to writing its next state back takes exac
 
 The S4 result leaves the transition pipeline without a register, and each lane's write-back registers it at the start of S5. The flop that feeds the wide decode of the write-back is then placed beside it, not across the pipeline's border.
 
+A wake crosses the border in the same way. In the cycle a waiter leaves its MSHR list, the MSHR block sends the waiter's entry, its word of the fill line and the error flag unregistered, and the lane's wake register, which sits in its write-back, takes them at the end of that cycle. The wake is decoded and written back from that register in the next cycle, so a waiter completes its step as before, one cycle after it leaves its list at the earliest. The transition pipeline keeps an identical register for its own wake port, which the unit testbench and the proofs of the pipeline read and the cluster leaves unconnected.
+
 The same holds at the pipeline's input. Each lane's operand collector sends the entry, state, slot, group and table fields of its step from S0, and the transition pipeline registers them for S1 on its own side of the cluster. The long wire from a lane then runs from the macro outputs to a flop and has the whole cycle. Only the class, which the lane selects from its class RAM row in S1, crosses the border within the address stage.
 
 Class lookup does not depend on the state, so each lane chooses the byte from its window and reads the class RAM row of that byte in S0, and the group's six bits are selected from the row in S1. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one 96-bit row per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
