@@ -7,12 +7,12 @@ module txd_mshr_props
     input logic                        i_clk,
     input logic                        i_rst_n,
     input logic       [ NUM_LANES-1:0] i_issue_valid,
-    input issue_t                      i_issue        [NUM_LANES],
+    input issue_t                      i_issue          [NUM_LANES],
     input logic       [ NUM_LANES-1:0] o_result_valid,
-    input result_t                     o_result       [NUM_LANES],
-    input logic       [ NUM_LANES-1:0] o_wake_valid,
+    input result_t                     o_result         [NUM_LANES],
     input logic       [ NUM_LANES-1:0] i_wake_ready,
-    input wake_t                       o_wake         [NUM_LANES],
+    input logic       [ NUM_LANES-1:0] o_wake_load,
+    input wake_t                       o_wake_load_wake [NUM_LANES],
     input logic                        o_l2_req_valid,
     input logic                        i_l2_req_open,
     input logic       [  L2_BANKS-1:0] i_l2_req_credit,
@@ -23,19 +23,19 @@ module txd_mshr_props
     input logic                        i_l1_clear,
     input logic                        i_l1_clear_slot,
     input logic       [ NUM_LANES-1:0] s2_valid,
-    input entry_t                      s2_entry       [NUM_LANES],
-    input line_addr_t                  s2_line        [NUM_LANES],
-    input logic       [WORD_SEL_W-1:0] s2_word        [NUM_LANES],
-    input logic                        s2_slot        [NUM_LANES],
-    input bank_hash_t                  s2_bank        [NUM_LANES],
+    input entry_t                      s2_entry         [NUM_LANES],
+    input line_addr_t                  s2_line          [NUM_LANES],
+    input logic       [WORD_SEL_W-1:0] s2_word          [NUM_LANES],
+    input logic                        s2_slot          [NUM_LANES],
+    input bank_hash_t                  s2_bank          [NUM_LANES],
     input logic       [ NUM_LANES-1:0] s2_class_err,
     input logic       [ NUM_LANES-1:0] s3_valid,
-    input entry_t                      s3_entry       [NUM_LANES],
+    input entry_t                      s3_entry         [NUM_LANES],
     input logic       [ NUM_LANES-1:0] s4_valid,
     input logic       [ NUM_LANES-1:0] s4_park,
-    input entry_t                      s4_entry       [NUM_LANES],
-    input logic       [ L1_MSHR_W-1:0] s4_park_id     [NUM_LANES],
-    input logic       [WORD_SEL_W-1:0] s4_park_word   [NUM_LANES]
+    input entry_t                      s4_entry         [NUM_LANES],
+    input logic       [ L1_MSHR_W-1:0] s4_park_id       [NUM_LANES],
+    input logic       [WORD_SEL_W-1:0] s4_park_word     [NUM_LANES]
 );
 
   localparam int SET_W = $clog2(L1_SETS);
@@ -124,8 +124,7 @@ module txd_mshr_props
   logic  [LANE_THREADS-1:0] lane_valid      [NUM_LANES];
   logic  [   L1_MSHR_W-1:0] lane_id         [NUM_LANES] [LANE_THREADS];
   logic  [  WORD_SEL_W-1:0] lane_word       [NUM_LANES] [LANE_THREADS];
-  logic  [   NUM_LANES-1:0] lane_wake_valid;
-  wake_t                    lane_wake       [NUM_LANES];
+  logic  [   NUM_LANES-1:0] lane_held;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_view
     always_comb begin
@@ -134,8 +133,31 @@ module txd_mshr_props
         lane_id[l][e]   = u_mshr.g_lane[l].u_lane.id_r[e];
         lane_word[l][e] = u_mshr.g_lane[l].u_lane.word_r[e];
       end
-      lane_wake_valid[l] = u_mshr.g_lane[l].u_lane.wake_valid_r;
-      lane_wake[l] = u_mshr.g_lane[l].u_lane.wake_r;
+      lane_held[l] = u_mshr.g_lane[l].u_lane.wake_held_r;
+    end
+  end
+
+  // Hold each lane's wake as its write-back does
+  logic  [NUM_LANES-1:0] lane_wake_valid;
+  wake_t [NUM_LANES-1:0] lane_wake;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_wake_valid <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (o_wake_load[l]) begin
+          lane_wake_valid[l] <= 1'b1;
+        end else if (i_wake_ready[l]) begin
+          lane_wake_valid[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (o_wake_load[l]) lane_wake[l] <= o_wake_load_wake[l];
     end
   end
 
@@ -169,7 +191,7 @@ module txd_mshr_props
   assign req_id    = L1_MSHR_W'(o_l2_req.tag);
   assign resp_take = i_l2_resp_valid && o_l2_resp_ready;
   assign resp_id   = L1_MSHR_W'(i_l2_resp.tag);
-  assign wake_take = o_wake_valid & i_wake_ready;
+  assign wake_take = lane_wake_valid & i_wake_ready;
 
   // Register the results as each lane's write-back does
   logic    [NUM_LANES-1:0] result_valid_r;
@@ -201,8 +223,8 @@ module txd_mshr_props
           busy_r[l][result_r[l].entry] <= 1'b0;
         end
         if (wake_take[l]) begin
-          busy_r[l][o_wake[l].entry]   <= 1'b0;
-          waiter_r[l][o_wake[l].entry] <= 1'b0;
+          busy_r[l][lane_wake[l].entry]   <= 1'b0;
+          waiter_r[l][lane_wake[l].entry] <= 1'b0;
         end
         if (s4_park[l]) begin
           waiter_r[l][s4_entry[l]] <= 1'b1;
@@ -313,7 +335,7 @@ module txd_mshr_props
             || (mshr_state[lane_id[l][e]] == MSHR_PENDING)
             || (mshr_state[lane_id[l][e]] == MSHR_WAKING);
       end
-      wake_recorded_ok[l] = !wake_take[l] || waiter_r[l][o_wake[l].entry];
+      wake_recorded_ok[l] = !wake_take[l] || waiter_r[l][lane_wake[l].entry];
     end
     place_ok = 1'b1;
     held_ok  = 1'b1;
@@ -495,7 +517,7 @@ module txd_mshr_props
       && s2_line[watch_lane_r] == watch_line_r && s2_slot[watch_lane_r] == watch_slot_r;
   assign track_park = (track_r == TRACK_FLIGHT) && (track_age_r == 3'd2) && s4_park[watch_lane_r];
   assign track_wake = (track_r == TRACK_PARKED) && wake_take[watch_lane_r]
-      && o_wake[watch_lane_r].entry == track_entry_r;
+      && lane_wake[watch_lane_r].entry == track_entry_r;
   assign track_opp = wake_active && wake_id == track_mshr_r
       && (!lane_wake_valid[watch_lane_r] || i_wake_ready[watch_lane_r]);
   assign watch_word = watch_data_r[track_word_r*WORD_W+:WORD_W];
@@ -642,10 +664,12 @@ module txd_mshr_props
   assert property (@(posedge i_clk) !i_rst_n || wake_recorded_ok == '1);
   a_flight :
   assert property (@(posedge i_clk) !i_rst_n || flight_ok == '1);
+  a_wake_held :
+  assert property (@(posedge i_clk) !i_rst_n || lane_held == lane_wake_valid);
   a_wake_word :
   assert property (@(posedge i_clk) !i_rst_n || !track_wake
-                   || (o_wake[watch_lane_r].word == watch_word
-                       && o_wake[watch_lane_r].err == watch_err_r));
+                   || (lane_wake[watch_lane_r].word == watch_word
+                       && lane_wake[watch_lane_r].err == watch_err_r));
   a_wake_bound :
   assert property (@(posedge i_clk) !i_rst_n || track_r != TRACK_PARKED
                    || int'(track_opp_r) <= LANE_THREADS);
@@ -750,7 +774,7 @@ module txd_mshr_props
           end
           if (waiter_r[l][e] && filled_r[l][e] && wake_active && wake_id == park_mshr_r[l][e]
               && (!lane_wake_valid[l] || i_wake_ready[l])
-              && !(wake_take[l] && o_wake[l].entry == ENTRY_W'(e))) begin
+              && !(wake_take[l] && lane_wake[l].entry == ENTRY_W'(e))) begin
             opp_r[l][e] <= opp_r[l][e] + 1;
           end
           if (s4_park[l] && s4_entry[l] == ENTRY_W'(e)) begin
@@ -826,20 +850,24 @@ module txd_mshr_props
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_take[l] |-> wake_recorded_ok[l])
     else
       $error("txd_mshr_props: lane %0d woke entry %0d that is not parked", l,
-             $sampled(o_wake[l].entry));
+             $sampled(lane_wake[l].entry));
 
     a_wake_word :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        wake_take[l] |-> wake_ok_r[l][o_wake[l].entry]
-        && o_wake[l].word == wake_word_r[l][o_wake[l].entry]
-        && o_wake[l].err == wake_err_r[l][o_wake[l].entry])
+        wake_take[l] |-> wake_ok_r[l][lane_wake[l].entry]
+        && lane_wake[l].word == wake_word_r[l][lane_wake[l].entry]
+        && lane_wake[l].err == wake_err_r[l][lane_wake[l].entry])
     else
       $error("txd_mshr_props: lane %0d woke entry %0d with another line", l,
-             $sampled(o_wake[l].entry));
+             $sampled(lane_wake[l].entry));
 
     a_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_ok[l])
     else $error("txd_mshr_props: lane %0d has a step in flight for an idle or parked entry", l);
+
+    a_wake_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_held[l] == lane_wake_valid[l])
+    else $error("txd_mshr_props: lane %0d wake flag disagrees with the write-back's register", l);
 
     for (genvar e = 0; e < LANE_THREADS; e++) begin : g_entry_check
       a_waiter_place :
@@ -862,36 +890,36 @@ module txd_mshr_props
 endmodule
 
 bind txd_xpipe txd_mshr_props u_mshr_props (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_issue_valid  (s1_valid_r),
-    .i_issue        (s1_issue),
-    .o_result_valid (o_result_valid),
-    .o_result       (o_result),
-    .o_wake_valid   (o_wake_valid),
-    .i_wake_ready   (i_wake_ready),
-    .o_wake         (o_wake),
-    .o_l2_req_valid (o_l2_req_valid),
-    .i_l2_req_open  (i_l2_req_open),
-    .i_l2_req_credit(i_l2_req_credit),
-    .o_l2_req       (o_l2_req),
-    .i_l2_resp_valid(i_l2_resp_valid),
-    .o_l2_resp_ready(o_l2_resp_ready),
-    .i_l2_resp      (i_l2_resp),
-    .i_l1_clear     (i_l1_clear),
-    .i_l1_clear_slot(i_l1_clear_slot),
-    .s2_valid       (s2_valid),
-    .s2_entry       (s2_entry),
-    .s2_line        (s2_line),
-    .s2_word        (s2_word),
-    .s2_slot        (s2_slot),
-    .s2_bank        (s2_bank),
-    .s2_class_err   (s2_class_err),
-    .s3_valid       (s3_valid),
-    .s3_entry       (s3_entry),
-    .s4_valid       (s4_valid_r),
-    .s4_park        (s4_park),
-    .s4_entry       (s4_entry_r),
-    .s4_park_id     (s4_park_id),
-    .s4_park_word   (s4_park_word)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_issue_valid    (s1_valid_r),
+    .i_issue          (s1_issue),
+    .o_result_valid   (o_result_valid),
+    .o_result         (o_result),
+    .i_wake_ready     (i_wake_ready),
+    .o_wake_load      (o_wake_load),
+    .o_wake_load_wake (o_wake_load_wake),
+    .o_l2_req_valid   (o_l2_req_valid),
+    .i_l2_req_open    (i_l2_req_open),
+    .i_l2_req_credit  (i_l2_req_credit),
+    .o_l2_req         (o_l2_req),
+    .i_l2_resp_valid  (i_l2_resp_valid),
+    .o_l2_resp_ready  (o_l2_resp_ready),
+    .i_l2_resp        (i_l2_resp),
+    .i_l1_clear       (i_l1_clear),
+    .i_l1_clear_slot  (i_l1_clear_slot),
+    .s2_valid         (s2_valid),
+    .s2_entry         (s2_entry),
+    .s2_line          (s2_line),
+    .s2_word          (s2_word),
+    .s2_slot          (s2_slot),
+    .s2_bank          (s2_bank),
+    .s2_class_err     (s2_class_err),
+    .s3_valid         (s3_valid),
+    .s3_entry         (s3_entry),
+    .s4_valid         (s4_valid_r),
+    .s4_park          (s4_park),
+    .s4_entry         (s4_entry_r),
+    .s4_park_id       (s4_park_id),
+    .s4_park_word     (s4_park_word)
 );

@@ -18,9 +18,9 @@ module txd_acct_mshr_mon
     input logic                       i_l2_resp_valid,
     input logic                       o_l2_resp_ready,
     input l2_resp_t                   i_l2_resp,
-    input logic       [NUM_LANES-1:0] o_wake_valid,
+    input logic       [NUM_LANES-1:0] i_wake_valid,
     input logic       [NUM_LANES-1:0] i_wake_ready,
-    input wake_t                      o_wake         [NUM_LANES]
+    input wake_t                      i_wake         [NUM_LANES]
 );
 
   // Per MSHR: its line, the time of its request, and the threads parked on it
@@ -157,8 +157,8 @@ module txd_acct_mshr_mon
 
       // Time each wake from the park of its thread
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (o_wake_valid[lane] && i_wake_ready[lane] && txd_tb_pkg::txd_acct::open) begin
-          automatic int entry = int'(o_wake[lane].entry);
+        if (i_wake_valid[lane] && i_wake_ready[lane] && txd_tb_pkg::txd_acct::open) begin
+          automatic int entry = int'(i_wake[lane].entry);
           automatic int kind = from_dram[lane][entry] ? 1 : 0;
           automatic longint unsigned parked = parked_at[lane][entry];
           automatic longint unsigned asked = later(asked_at[lane][entry], parked);
@@ -179,22 +179,22 @@ module txd_acct_mshr_mon
 
 endmodule
 
-bind txd_mshr txd_acct_mshr_mon u_acct_mshr_mon (
+bind txd_cluster txd_acct_mshr_mon u_acct_mshr_mon (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .o_free         (o_free),
-    .i_alloc_valid  (i_alloc_valid),
-    .o_free_id      (o_free_id),
-    .i_alloc_line   (i_alloc_line),
-    .i_park         (i_park),
-    .i_park_entry   (i_park_entry),
-    .i_park_id      (i_park_id),
-    .i_l2_req_taken (o_l2_req_valid),
-    .o_l2_req       (o_l2_req),
-    .i_l2_resp_valid(i_l2_resp_valid),
-    .o_l2_resp_ready(o_l2_resp_ready),
-    .i_l2_resp      (i_l2_resp),
-    .o_wake_valid   (o_wake_valid),
-    .i_wake_ready   (i_wake_ready),
-    .o_wake         (o_wake)
+    .o_free         (u_xpipe.u_mshr.o_free),
+    .i_alloc_valid  (u_xpipe.u_mshr.i_alloc_valid),
+    .o_free_id      (u_xpipe.u_mshr.o_free_id),
+    .i_alloc_line   (u_xpipe.u_mshr.i_alloc_line),
+    .i_park         (u_xpipe.u_mshr.i_park),
+    .i_park_entry   (u_xpipe.u_mshr.i_park_entry),
+    .i_park_id      (u_xpipe.u_mshr.i_park_id),
+    .i_l2_req_taken (u_xpipe.u_mshr.o_l2_req_valid),
+    .o_l2_req       (u_xpipe.u_mshr.o_l2_req),
+    .i_l2_resp_valid(u_xpipe.u_mshr.i_l2_resp_valid),
+    .o_l2_resp_ready(u_xpipe.u_mshr.o_l2_resp_ready),
+    .i_l2_resp      (u_xpipe.u_mshr.i_l2_resp),
+    .i_wake_valid   (wake_valid),
+    .i_wake_ready   (wake_ready),
+    .i_wake         (wake)
 );

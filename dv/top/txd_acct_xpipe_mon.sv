@@ -12,9 +12,9 @@ module txd_acct_xpipe_mon
     input logic    [NUM_LANES-1:0] i_hot_served,
     input logic    [NUM_LANES-1:0] o_result_valid,
     input result_t                 o_result      [NUM_LANES],
-    input logic    [NUM_LANES-1:0] o_wake_valid,
+    input logic    [NUM_LANES-1:0] i_wake_valid,
     input logic    [NUM_LANES-1:0] i_wake_ready,
-    input wake_t                   o_wake        [NUM_LANES]
+    input wake_t                   i_wake        [NUM_LANES]
 );
 
   always @(posedge i_clk) begin
@@ -39,9 +39,9 @@ module txd_acct_xpipe_mon
             default: txd_tb_pkg::txd_acct::lanes_lost++;
           endcase
         end
-        if (o_wake_valid[lane] && i_wake_ready[lane]) begin
+        if (i_wake_valid[lane] && i_wake_ready[lane]) begin
           txd_tb_pkg::txd_acct::wake_steps++;
-          txd_tb_pkg::txd_acct::step(CLUSTER_ID, lane, int'(o_wake[lane].entry));
+          txd_tb_pkg::txd_acct::step(CLUSTER_ID, lane, int'(i_wake[lane].entry));
         end
       end
     end else if (i_rst_n) begin
@@ -50,8 +50,8 @@ module txd_acct_xpipe_mon
         if (o_result_valid[lane] && o_result[lane].outcome == STEP_HIT) begin
           txd_tb_pkg::txd_acct::step(CLUSTER_ID, lane, int'(o_result[lane].entry));
         end
-        if (o_wake_valid[lane] && i_wake_ready[lane]) begin
-          txd_tb_pkg::txd_acct::step(CLUSTER_ID, lane, int'(o_wake[lane].entry));
+        if (i_wake_valid[lane] && i_wake_ready[lane]) begin
+          txd_tb_pkg::txd_acct::step(CLUSTER_ID, lane, int'(i_wake[lane].entry));
         end
       end
     end
@@ -64,16 +64,16 @@ module txd_acct_xpipe_mon
 
 endmodule
 
-bind txd_xpipe txd_acct_xpipe_mon #(
+bind txd_cluster txd_acct_xpipe_mon #(
     .CLUSTER_ID(CLUSTER_ID)
 ) u_acct_xpipe_mon (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_issue_valid (s1_valid_r),
-    .i_hot_served  (i_hot_served),
-    .o_result_valid(o_result_valid),
-    .o_result      (o_result),
-    .o_wake_valid  (o_wake_valid),
-    .i_wake_ready  (i_wake_ready),
-    .o_wake        (o_wake)
+    .i_issue_valid (u_xpipe.s1_valid_r),
+    .i_hot_served  (u_xpipe.i_hot_served),
+    .o_result_valid(u_xpipe.o_result_valid),
+    .o_result      (u_xpipe.o_result),
+    .i_wake_valid  (wake_valid),
+    .i_wake_ready  (wake_ready),
+    .i_wake        (wake)
 );

@@ -109,8 +109,6 @@ module txd_cluster
   logic      [   NUM_LANES-1:0] wake_load;
   entry_t                       wake_load_entry   [ NUM_LANES];
   wake_t                        wake_load_wake    [ NUM_LANES];
-  logic      [   NUM_LANES-1:0] pipe_wake_valid;
-  wake_t                        pipe_wake         [ NUM_LANES];
 
   svec_t                        s5_svec           [ NUM_LANES];
   svec_t                        wake_svec         [ NUM_LANES];
@@ -437,9 +435,7 @@ module txd_cluster
       .o_result         (s4_result),
       .o_result_held    (s4_result_held),
       .o_mshr_avail     (mshr_avail),
-      .o_wake_valid     (pipe_wake_valid),
       .i_wake_ready     (wake_ready),
-      .o_wake           (pipe_wake),
       .o_wake_load      (wake_load),
       .o_wake_load_entry(wake_load_entry),
       .o_wake_load_wake (wake_load_wake),
@@ -634,10 +630,6 @@ module txd_cluster
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid == s5_mask)
   else $error("txd_cluster: results differ from the issued warp");
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_check
-    a_wake_copy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        wake_valid[l] == pipe_wake_valid[l] && (!wake_valid[l] || wake[l] == pipe_wake[l]))
-    else $error("txd_cluster: lane %0d wake register differs from the pipeline's", l);
     a_wake_for_parked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         wake_valid[l] |-> parked[l][wake[l].entry])

@@ -33,9 +33,7 @@ module txd_mshr
     output logic       [     WAY_W-1:0] o_fill_way,
     output logic                        o_fill_err,
     output line_t                       o_fill_data,
-    output logic       [ NUM_LANES-1:0] o_wake_valid,
     input  logic       [ NUM_LANES-1:0] i_wake_ready,
-    output wake_t                       o_wake           [NUM_LANES],
     output logic       [ NUM_LANES-1:0] o_wake_load,
     output entry_t                      o_wake_load_entry[NUM_LANES],
     output wake_t                       o_wake_load_wake [NUM_LANES]
@@ -303,9 +301,7 @@ module txd_mshr
         .o_load_entry (o_wake_load_entry[l]),
         .o_load_wake  (o_wake_load_wake[l]),
         .o_remaining  (lane_remaining[l]),
-        .o_wake_valid (o_wake_valid[l]),
-        .i_wake_ready (i_wake_ready[l]),
-        .o_wake       (o_wake[l])
+        .i_wake_ready (i_wake_ready[l])
     );
   end
 

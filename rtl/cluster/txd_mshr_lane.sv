@@ -18,9 +18,7 @@ module txd_mshr_lane
     output entry_t                  o_load_entry,
     output wake_t                   o_load_wake,
     output logic                    o_remaining,
-    output logic                    o_wake_valid,
-    input  logic                    i_wake_ready,
-    output wake_t                   o_wake
+    input  logic                    i_wake_ready
 );
 
   logic   [LANE_THREADS-1:0] valid_r;
@@ -32,8 +30,7 @@ module txd_mshr_lane
   logic   [  WORD_SEL_W-1:0] pick_word;
   wake_t                     load_wake;
   logic                      load;
-  logic                      wake_valid_r;
-  wake_t                     wake_r;
+  logic                      wake_held_r;
 
   // Select the first waiter of the MSHR being woken
   always_comb begin
@@ -51,7 +48,7 @@ module txd_mshr_lane
     end
   end
 
-  assign load = i_wake_active && (match != '0) && (!wake_valid_r || i_wake_ready);
+  assign load = i_wake_active && (match != '0) && (!wake_held_r || i_wake_ready);
   assign load_wake = '{
       entry: pick_entry,
       word: i_wake_data[pick_word*WORD_W+:WORD_W],
@@ -83,28 +80,18 @@ module txd_mshr_lane
     end
   end
 
-  // Drive the wake output
-  // The cluster's write-back keeps its own copy of this register, loaded from
-  // the load outputs above, so that no wide decode hangs on a net that crosses
-  // the pipeline's border. This copy serves the pipeline's own port.
+  // Track the write-back's wake register
+  // The write-back holds the wake itself. This flag follows its valid, so that
+  // the load decision takes only the ready across the pipeline's border.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wake_valid_r <= 1'b0;
+      wake_held_r <= 1'b0;
     end else if (load) begin
-      wake_valid_r <= 1'b1;
+      wake_held_r <= 1'b1;
     end else if (i_wake_ready) begin
-      wake_valid_r <= 1'b0;
+      wake_held_r <= 1'b0;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      wake_r <= load_wake;
-    end
-  end
-
-  assign o_wake_valid = wake_valid_r;
-  assign o_wake = wake_r;
 
 `ifndef SYNTHESIS
   a_park_fresh :
@@ -115,13 +102,6 @@ module txd_mshr_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_park && load |-> i_park_entry != pick_entry)
   else $error("txd_mshr_lane: entry %0d parked and woken at once", i_park_entry);
-
-  a_wake_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wake_valid && !i_wake_ready |=> o_wake_valid && $stable(
-      wake_r
-  ))
-  else $error("txd_mshr_lane: wake changed while stalled");
 `endif
 
 endmodule

@@ -21,9 +21,7 @@ module txd_xpipe
     output result_t                   o_result         [ NUM_LANES],
     output logic      [NUM_LANES-1:0] o_result_held,
     output logic                      o_mshr_avail,
-    output logic      [NUM_LANES-1:0] o_wake_valid,
     input  logic      [NUM_LANES-1:0] i_wake_ready,
-    output wake_t                     o_wake           [ NUM_LANES],
     output logic      [NUM_LANES-1:0] o_wake_load,
     output entry_t                    o_wake_load_entry[ NUM_LANES],
     output wake_t                     o_wake_load_wake [ NUM_LANES],
@@ -338,9 +336,7 @@ module txd_xpipe
       .o_fill_way       (fill_way),
       .o_fill_err       (fill_err),
       .o_fill_data      (fill_data),
-      .o_wake_valid     (o_wake_valid),
       .i_wake_ready     (i_wake_ready),
-      .o_wake           (o_wake),
       .o_wake_load      (o_wake_load),
       .o_wake_load_entry(o_wake_load_entry),
       .o_wake_load_wake (o_wake_load_wake)
@@ -392,7 +388,7 @@ module txd_xpipe
 
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_l2_req_valid && o_result_valid == '0
-                                                 && o_wake_valid == '0)
+                                                 && o_wake_load == '0)
   else $error("txd_xpipe: output valid during reset");
 `endif
 

@@ -32,6 +32,8 @@ module tb_xpipe;
   logic     [LANES-1:0] wake_valid;
   logic     [LANES-1:0] wake_ready;
   wake_t                wake           [LANES];
+  logic     [LANES-1:0] wake_load;
+  wake_t                wake_load_wake [LANES];
   logic                 l2_req_valid;
   logic                 l2_req_open;
   logic  [L2_BANKS-1:0] l2_req_credit;
@@ -73,9 +75,9 @@ module tb_xpipe;
       .i_hot_word      (hot_word),
       .o_result_valid  (early_valid),
       .o_result        (early),
-      .o_wake_valid    (wake_valid),
       .i_wake_ready    (wake_ready),
-      .o_wake          (wake),
+      .o_wake_load     (wake_load),
+      .o_wake_load_wake(wake_load_wake),
       .o_l2_req_valid  (l2_req_valid),
       .o_l2_req        (l2_req),
       .i_l2_req_open   (l2_req_open),
@@ -116,6 +118,23 @@ module tb_xpipe;
       result_valid <= early_valid;
     end
     result <= early;
+  end
+
+  // Hold each lane's wake as the lane write-back does
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (!rst_n) begin
+        wake_valid[l] <= 1'b0;
+      end else if (wake_load[l]) begin
+        wake_valid[l] <= 1'b1;
+      end else if (wake_ready[l]) begin
+        wake_valid[l] <= 1'b0;
+      end
+      if (wake_load[l]) wake[l] <= wake_load_wake[l];
+      if (rst_n && wake_load[l] && wake_valid[l] && !wake_ready[l]) begin
+        $error("lane %0d wake loaded over one that was not taken", l);
+      end
+    end
   end
 
   // Settings
