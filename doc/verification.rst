@@ -680,7 +680,7 @@ A ``prove`` task by k-induction or PDR holds at any depth, and its depth only bo
      - 710 s (657 s of CPU); 5 s (5 s of CPU); 26 s (18 s of CPU)
      - ci and cover
    * - ``txd_mshr``
-     - Transition pipeline with 2 lanes, 2 L1 banks and 4 MSHRs: one pending MSHR per line and slot, every parked thread in exactly one waiter list or wake register, and a watched waiter woken with its line's word within 4 wake opportunities. The L1 data RAM and the address stage's registers are cut free. The ``wide`` task proves the same with 4 lanes.
+     - Transition pipeline with 2 lanes, 2 L1 banks and 4 MSHRs: one pending MSHR per line and slot, every parked thread in exactly one waiter list or wake register (the proof holds each lane's wake register as the write-back does, and the MSHR block's flag of it must match its valid), and a watched waiter woken with its line's word within 4 wake opportunities. The L1 data RAM and the address stage's registers are cut free. The ``wide`` task proves the same with 4 lanes.
      - prove, k-induction 8; wide, k-induction 8; cover 16
      - 31 s; 74 s; 61 s
      - prove and cover
