@@ -77,7 +77,7 @@ module txd_mshr_props
   logic                       resp_ready;
   logic                       wake_active;
   logic       [L1_MSHR_W-1:0] wake_id;
-  logic                       wake_err;
+  logic       [NUM_LANES-1:0] wake_err;
   line_t                      wake_data;
 
   always_comb begin
@@ -116,7 +116,6 @@ module txd_mshr_props
     end
     wake_active = u_mshr.wake_active_r;
     wake_id     = u_mshr.wake_id_r;
-    wake_err    = u_mshr.wake_err_r;
     wake_data   = u_mshr.wake_data_r;
   end
 
@@ -134,6 +133,7 @@ module txd_mshr_props
         lane_word[l][e] = u_mshr.g_lane[l].u_lane.word_r[e];
       end
       lane_held[l] = u_mshr.g_lane[l].u_lane.wake_held_r;
+      wake_err[l]  = u_mshr.g_lane[l].u_lane.wake_err_r;
     end
   end
 
@@ -648,7 +648,7 @@ module txd_mshr_props
       watch_data_ok = 1'b0;
     end
     if (wake_active && mshr_line[wake_id] == watch_line_r && mshr_slot[wake_id] == watch_slot_r
-        && (wake_data != watch_data_r || wake_err != watch_err_r)) begin
+        && (wake_data != watch_data_r || wake_err != {NUM_LANES{watch_err_r}})) begin
       watch_data_ok = 1'b0;
     end
   end
@@ -826,7 +826,8 @@ module txd_mshr_props
   else $error("txd_mshr_props: credit returned for a bank with none spent");
   a_wake_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wake_active |-> wake_data == resp_data_r[wake_id] && wake_err == resp_err_r[wake_id])
+      wake_active |-> wake_data == resp_data_r[wake_id]
+                      && wake_err == {NUM_LANES{resp_err_r[wake_id]}})
   else $error("txd_mshr_props: wake engine holds another line");
   a_req_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid |-> req_ok)

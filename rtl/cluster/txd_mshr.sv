@@ -99,7 +99,6 @@ module txd_mshr
   logic                           fill_go;
   logic                           wake_active_r;
   logic        [   L1_MSHR_W-1:0] wake_id_r;
-  logic                           wake_err_r;
   line_t                          wake_data_r;
 
   // Per-lane waiter lists
@@ -295,7 +294,8 @@ module txd_mshr
         .i_park_word  (i_park_word[l]),
         .i_wake_active(wake_active_r),
         .i_wake_id    (wake_id_r),
-        .i_wake_err   (wake_err_r),
+        .i_fill_go    (fill_go),
+        .i_fill_err   (fill.err),
         .i_wake_data  (wake_data_r),
         .o_load       (wake_load[l]),
         .o_load_entry (o_wake_load_entry[l]),
@@ -322,7 +322,6 @@ module txd_mshr
   always_ff @(posedge i_clk) begin
     if (fill_go) begin
       wake_id_r   <= fill.id;
-      wake_err_r  <= fill.err;
       wake_data_r <= fill_data;
     end
   end

@@ -12,7 +12,8 @@ module txd_mshr_lane
     input  logic   [WORD_SEL_W-1:0] i_park_word,
     input  logic                    i_wake_active,
     input  logic   [ L1_MSHR_W-1:0] i_wake_id,
-    input  logic                    i_wake_err,
+    input  logic                    i_fill_go,
+    input  logic                    i_fill_err,
     input  line_t                   i_wake_data,
     output logic                    o_load,
     output entry_t                  o_load_entry,
@@ -31,6 +32,9 @@ module txd_mshr_lane
   wake_t                     load_wake;
   logic                      load;
   logic                      wake_held_r;
+
+  (* keep *)
+  logic                      wake_err_r;
 
   // Select the first waiter of the MSHR being woken
   always_comb begin
@@ -52,12 +56,22 @@ module txd_mshr_lane
   assign load_wake = '{
       entry: pick_entry,
       word: i_wake_data[pick_word*WORD_W+:WORD_W],
-      err: i_wake_err
+      err: wake_err_r
   };
   assign o_load = load;
   assign o_load_entry = pick_entry;
   assign o_load_wake = load_wake;
   assign o_remaining = (match & ~(load ? pick : '0)) != '0;
+
+  // Copy the fill's error flag
+  // Each lane holds its own copy, so that the flag crosses the pipeline's
+  // border to the write-back from a flop that drives this lane alone. The keep
+  // stops synthesis from joining the equal copies.
+  always_ff @(posedge i_clk) begin
+    if (i_fill_go) begin
+      wake_err_r <= i_fill_err;
+    end
+  end
 
   // Record and retire waiters
   always_ff @(posedge i_clk) begin
