@@ -178,7 +178,7 @@ The loop from reading a thread's state to writing its next state back takes exac
 
 The S4 result leaves the transition pipeline without a register, and each lane's write-back registers it at the start of S5. The flop that feeds the wide decode of the write-back is then placed beside it, not across the pipeline's border.
 
-A wake crosses the border in the same way. In the cycle a waiter leaves its MSHR list, the MSHR block sends the waiter's entry, its word of the fill line and the error flag unregistered, and the lane's wake register, which sits in its write-back, takes them at the end of that cycle. The wake is decoded and written back from that register in the next cycle, so a waiter completes its step as before, one cycle after it leaves its list at the earliest. The MSHR block keeps one flag per lane that follows the valid of that wake register. A waiter leaves its list only while the flag is clear or the write-back takes the wake held, so that the write-back's ready is the only signal of that choice which crosses the border.
+A wake crosses the border in the same way. In the cycle a waiter leaves its MSHR list, the MSHR block sends the waiter's entry, its word of the fill line and the error flag unregistered, and the lane's wake register, which sits in its write-back, takes them at the end of that cycle. The wake is decoded and written back from that register in the next cycle, so a waiter completes its step as before, one cycle after it leaves its list at the earliest. The MSHR block keeps one flag per lane that follows the valid of that wake register. A waiter leaves its list only while the flag is clear or the write-back takes the wake held, so that the write-back's ready is the only signal of that choice which crosses the border. The error flag of the fill being woken is held once per lane, and each copy drives only its own lane's wake, so that no single flop reaches all lanes across the border.
 
 The same holds at the pipeline's input. Each lane's operand collector sends the entry, state, slot, group and table fields of its step from S0, and the transition pipeline registers them for S1 on its own side of the cluster. The long wire from a lane then runs from the macro outputs to a flop and has the whole cycle. Only the class, which the lane selects from its class RAM row in S1, crosses the border within the address stage.
 
