@@ -26,6 +26,10 @@ Texoma-DFA is a multithreaded DFA regular-expression scan engine for a 100 Gb/s 
  +-----------------------------------+    +----------------------+
 ```
 
+## Release
+
+This is release 1.0 of Texoma-DFA (see `CHANGELOG.md`). Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Both tops meet the throughput target at full size, the lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses lane utilization on the inline top (69.3% against 70%), the 2,500 ps clock in the synthesis of both tops (by 64 and 26 ps), and a finished layout of the whole reduced block, whose global routing ends with congestion.
+
 ## Features
 
 These are built and run in the tests listed under Results:
@@ -51,6 +55,7 @@ These are built and run in the tests listed under Results:
 | `syn/` | Timing constraints, the synthesis results of `make synth`, and the layout configuration, sizes and report script of `make pnr` |
 | `sw/` | Register header |
 | `tools/` | Commands of the simulator, synthesis, layout and equivalence tools, and their versions (`tools/README.rst`) |
+| `CHANGELOG.md` | Changes by release |
 
 ## Building and testing
 
