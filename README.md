@@ -77,7 +77,7 @@ The test command is `make ci`. It makes the test cases, then runs `make lint`, `
 | `make formal` | Every SymbiYosys proof and cover, outside CI |
 | `make mutants` | Every planted fault of the mutant table, outside CI |
 
-`.ci/run` ran on a fresh clone with an empty HOME on eight cores in 4,178 s (70 minutes). Lint, elaboration, the 14 CI proofs and `make coverage-ci` (97.5% of the lines, 94.7% of the branches and all 9 cover points of the test plan over the 29 runs of `dv/coverage/ci.list`) took 21 minutes, the 244 tests 2,531 s (20,016 s of CPU; 241 passed, and the 3 listed tests failed as listed), and `make mutants-ci` 10 minutes (25 killed, 5 equivalent, 2 waived, and M44 survived, see Known issues). M44's row was then changed to a cap of 31 issues against `cluster_steer`, which `make mutants ROWS=M44` kills. The unit tests and most top-level tests use one cluster of 32 lanes. `top_progress` and `la_progress` run on one cluster with 512 pages. The target tests, `top_progress_full`, `la_progress_full`, `top_counters_stall` and the synthesis use the full size. The simulator, synthesis, layout and equivalence tools and their versions are described in `tools/README.rst`.
+`.ci/run` ran on a fresh clone with an empty HOME on eight cores in 1,385 s (23 minutes), with no other jobs on the machine. Lint, elaboration, the 14 CI proofs and `make coverage-ci` (97.5% of the lines, 94.7% of the branches and all 9 cover points of the test plan over the runs of `dv/coverage/ci.list`, 488 s) ran first, then the 245 tests in 717 s (5,610 s of CPU; 242 passed, and the 3 listed tests failed as listed), and `make mutants-ci` last (27 killed, 0 survived, 5 equivalent and 2 waived). An earlier run of `.ci/run` on the same machine took 4,178 s, with 20,016 s of CPU in the tests, and why that run was three times slower was not found. The unit tests and most top-level tests use one cluster of 32 lanes. `top_progress` and `la_progress` run on one cluster with 512 pages. The target tests, `top_progress_full`, `la_progress_full`, `top_counters_stall` and the synthesis use the full size. The simulator, synthesis, layout and equivalence tools and their versions are described in `tools/README.rst`.
 
 ### Layout of the reduced build
 
@@ -166,7 +166,6 @@ Each line is a test that fails, a target that is missed or a feature that is not
 
 - Lane utilization is missed on the inline top: `top_utilization_full` gives 69.3% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.0%. With 6.4 threads resident per lane and the payload buffer full, 16.8% of the slots are empty because the lane's thread is in another warp and 5.6% wait for a window. The steering, hold and lane balance design and the credit-based L2 path raised the figure from 67.7% to 69.0% before the ready queues became first-in first-out.
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
-- `.ci/run` takes 70 minutes on eight cores, against the half-hour aim. The tests alone take 42 minutes (20,016 s of CPU), the longest being `top_counters_stall` (542 s of CPU), and each simulator run started with one thread uses about 1.3 cores. Clearing the simulator cache's slow marks made the slowest runs faster but not the suite as a whole. A linked run of `la_random_3` still takes about 2.5 ms of CPU per cycle, against 1.0 ms on the tree before the L2 request path changed, and that slowdown has not been found.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.61 useful steps per cycle, 43.2% and 41.2% of the issue slots useful in the last run of `make test ONLY="top_throughput top_utilization top_utilization_mix"`).
 - Neither top meets the 2,500 ps clock in the layout estimate of `make synth`, on one-level wire paths into and out of the transition pipeline. Both tops were synthesized from the same RTL. The inline top misses by 64 ps on the hot-row arbiter's served lanes into the pipeline (`lane_served_r` to `i_hot_served`), by 19 ps on the MSHR wake register out of it (`wake_r` to `o_wake`) and by 14 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`). The lookaside top misses on the same three paths, by 26, 17 and 14 ps. An earlier synthesis of the inline top on the merged build, before the MSHR block took the L2's port-open flag into a flop of its own, missed by 92 ps on that flag (`init_done_r` to `i_l2_req_open`). The per-unit border report of the results files times every border bit over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -632 ps on the operand collector's border), and the layout estimate is the figure to meet. The routable register-file tiles that replaced `fakeregfile_128x64` raise the macro count of the inline top from 8,052 to 15,852 and its macro area from 1.71 to 2.21 mm2, and the L2 grows from 98,091 to 120,933 flops with its input and response queues (`syn/results_txd_*.txt` list each unit before and after). `make synth-unit-txd_cluster SYNTH_THREADS=2` synthesizes one cluster alone with its transition pipeline built apart, as the tops build it. Before the wake register moved into each lane's write-back it missed by 20.5 ps on the wake path (`wake_r` to `o_wake`). With each lane's wake register held only in its write-back and one error flop shared by all lanes, the cluster missed by 33.3 ps on that flop's wire to the lanes' wakes (`wake_err_r` to `o_wake_load_wake`). With a copy of the error flag in each lane's MSHR waiter list, the cluster has 240,774 flops, every wake path meets, and the layout estimate misses by 7.4 ps on the class from the operand collectors into the pipeline (`o_issue_cls` to `i_issue_cls`), by 5.0 ps on the collector's wake operands (`rdata_r` to `o_wake_last_byte`), by 2.9 ps on the hot-row valid flags out of the pipeline (`hot_r` to `o_hot_valid`) and by 1.6 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`). The hot-row paths into the pipeline (`lane_served_r` to `i_hot_served` and `hot_desc_r` to `i_hot_desc`) meet there, so they miss only at the scale of the whole top. Neither top has been synthesized since the wake register moved.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
