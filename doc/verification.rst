@@ -45,7 +45,7 @@ A test passes when the simulator exits with 0 and the test prints ``TEST PASSED`
 
 ``make ci`` runs every target marked for CI above. It makes the test cases first, and then runs three phases: lint, elaboration, ``make formal-ci`` and ``make coverage-ci`` side by side, with the coverage builds and runs on six cores, then the tests six at a time (``CI_J``) with 1,800 seconds each (``CI_TEST_TIMEOUT``), then the mutants. The tests run apart because each simulator run takes about 1.3 cores, and an earlier CI that ran everything side by side put 18 processes on the 8 cores, slowed every run several times and timed out five long tests. The mutants of ``make mutants-ci`` follow the tests and take each test's result without a fault from that run instead of simulating it again. ``dv/run_tests.py`` starts the longest test of every build first, so that the other tests of the build reuse its image, and then the others longest first. It takes the order from the CPU times in ``dv/test_times.tsv``, and a test without a time there starts first. It writes the CPU time of every test it runs to ``build/test/times.tsv``, which is copied to ``dv/test_times.tsv`` after a whole run of ``make test``. Until that file is committed, the tests start in the order of their lists. ``.ci/run`` checks the tools, calls ``make ci`` and ends with the closing line of every part and the run's wall and CPU time.
 
-``.ci/run`` was last run from a fresh clone with an empty ``HOME`` on the 8-core machine and passed in 4,435 seconds. The first phase took 25 minutes, with ``make coverage-ci`` at 97.4% of the lines, 94.6% of the branches and all 9 cover points. ``make test`` ran its 244 tests in 2,680 seconds with 21,046 seconds of CPU (240 passed, and the 4 listed tests failed as listed), the longest being ``top_counters_stall`` with 902 seconds of CPU, and ``make mutants-ci`` took 10 minutes (26 killed, 5 equivalent, 2 waived). The whole run is over the half-hour aim.
+``.ci/run`` was last run from a fresh clone with an empty ``HOME`` on the 8-core machine, with no other jobs on it, and passed in 1,385 seconds, within the half-hour aim. ``make coverage-ci`` gave 97.5% of the lines, 94.7% of the branches and all 9 cover points in 488 seconds. ``make test`` ran its 245 tests in 717 seconds with 5,610 seconds of CPU (242 passed, and the 3 listed tests failed as listed), the longest being ``la_oversize_desc`` with 164 seconds of CPU, and ``make mutants-ci`` killed 27 rows, with 5 equivalent and 2 waived. An earlier run took 4,435 seconds, with 21,046 seconds of CPU in the tests, and the cause of that difference was not found.
 
 Top-level testbench
 -------------------
