@@ -174,3 +174,5 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
 - The lookaside payload player loses one cycle per segment whose payload address is not 64-byte aligned.
+- `dv/run_tests.py` stops with a Python traceback instead of an error line when its simulator command is empty, and two tests of one build image that run at once share one simulator cache folder, so the later run can overwrite the cache file that the earlier one wrote.
+- The lookaside tests print the payload held in the block from each segment's DMA read to its segment record, so the figure passes the buffer's 512 KiB (672 KiB in `la_utilization_full`) although the buffer holds at most 512 KiB.
