@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import glob
+import hashlib
 import os
 import shlex
 import shutil
@@ -18,6 +19,9 @@ TIMES = "dv/test_times.tsv"
 # A run whose log passes LOG_LIMIT is stopped and its log cut to LOG_KEEP
 LOG_LIMIT = 256 << 20
 LOG_KEEP = 16 << 20
+
+# Simulator cache: one folder per image for its first run, and one per run slot
+CACHE = os.path.join("build", "simcache")
 
 
 def read_lines(path):
@@ -82,14 +86,53 @@ def save_times(path, measured):
             f.write(f"{name} {times[name]:.0f}\n")
 
 
-def command(template, test, folder):
+def command(template, test, folder, cache):
     words = []
     for word in shlex.split(template):
         if word == "{args}":
             words += test["args"]
         else:
-            words.append(word.format(files=test["files"], top=test["top"], seed=test["seed"], dir=folder))
+            words.append(word.format(files=test["files"], top=test["top"], seed=test["seed"], dir=folder,
+                                     cache=cache))
     return words
+
+
+def check_template(template):
+    """Return why a simulator command cannot run, or None"""
+    try:
+        words = shlex.split(template)
+    except ValueError as error:
+        return f"the simulator command does not parse: {error}"
+    if not words:
+        return "the simulator command is empty"
+    test = dict(files="files.f", top="top", seed="1", args=[])
+    try:
+        command(template, test, "folder", "cache")
+    except (KeyError, IndexError, ValueError) as error:
+        return f"the simulator command has an unknown field {error}; fields: {{files}} {{top}} {{seed}} {{args}} {{dir}} {{cache}}"
+    return None
+
+
+def seed_folder(key):
+    """Cache folder of the first run of an image, which later runs copy"""
+    digest = hashlib.sha1(repr(key).encode()).hexdigest()[:12]
+    return os.path.join(CACHE, "first", f"{key[0]}-{digest}")
+
+
+def slot_folder(slot):
+    return os.path.join(CACHE, f"slots-{os.getpid()}", f"slot{slot}")
+
+
+def load_slot(folder, source):
+    """Fill a run slot's cache folder with an image as its first run left it. The
+    simulator rewrites a cached image in place on every run, so two runs of one image
+    must never share a folder."""
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    if os.path.isdir(source):
+        for name in os.listdir(source):
+            if not name.endswith(".slow"):
+                shutil.copy2(os.path.join(source, name), os.path.join(folder, name))
 
 
 def scan_log(log):
@@ -139,12 +182,23 @@ def flood_verdict(log):
     return f"stopped with a log over {limit} MB and no failure in it"
 
 
-def run(test, template, timeout):
+class SlotFolders:
+    """Remove the run slots' copies of the cache when the runner ends"""
+
+    def __enter__(self):
+        return self
+
+    def __exit__(self, *error):
+        shutil.rmtree(os.path.dirname(slot_folder(0)), ignore_errors=True)
+        return False
+
+
+def run(test, template, timeout, cache):
     folder = os.path.join("build", "test", test["name"])
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     log = os.path.join(folder, "sim.log")
-    words = command(template, test, folder)
+    words = command(template, test, folder, cache)
     start = time.monotonic()
     with open(log, "w") as out:
         out.write("# " + shlex.join(words) + "\n")
@@ -191,6 +245,10 @@ def main():
                         help="record the time of every finished test in FILE, which dv/test_times.tsv copies")
     options = parser.parse_args()
     os.chdir(ROOT)
+    problem = check_template(options.sim)
+    if problem:
+        print(f"error: {problem}", file=sys.stderr)
+        return 2
 
     # Select tests
     tests = find_tests()
@@ -207,8 +265,10 @@ def main():
         tests = {name: test for name, test in tests.items() if not test["by_name"]}
     print(f"running {len(tests)} tests, {options.j} at a time")
 
-    # Start the longest test of each build first, so that the others reuse its image,
-    # and then the rest longest first. A test with no recorded time counts as the longest.
+    # Start the longest test of each build first, alone and with a cache folder of its
+    # own, and then the rest longest first. Every later run copies that folder into the
+    # folder of its run slot, unless the slot already holds the image. A test with no
+    # recorded time counts as the longest.
     def build_key(test):
         return (test["top"], test["files"], tuple(arg for arg in test["args"] if arg.startswith("+define+")))
 
@@ -226,31 +286,65 @@ def main():
     waiting = sorted(tests.values(), key=lambda test: (not test.get("leader"), -cost(test)))
     built = set()
     compiling = set()
+    slots = max(1, options.j)
+    free_slots = list(range(slots))
+    slot_image = {}
 
-    def next_test():
-        for test in waiting:
-            key = build_key(test)
-            if key in built or (test.get("leader") and key not in compiling):
-                waiting.remove(test)
-                compiling.add(key)
-                return test
-        return None
+    def next_test(slot):
+        ready = [test for test in waiting if build_key(test) in built or
+                 (test.get("leader") and build_key(test) not in compiling)]
+        if not ready:
+            return None
+
+        # Keep a slot on its image while a test of that image is near the head
+        same = [test for test in ready[:slots] if build_key(test) == slot_image.get(slot)]
+        test = same[0] if same else ready[0]
+        waiting.remove(test)
+        compiling.add(build_key(test))
+        return test
+
+    def cache_for(test, slot):
+        """Cache folder of a run, and whether the slot must load the image first"""
+        key = build_key(test)
+        if "{cache}" not in options.sim:
+            return None, False
+        if test.get("leader"):
+            slot_image.pop(slot, None)
+            return seed_folder(key), False
+        load = slot_image.get(slot) != key
+        slot_image[slot] = key
+        return slot_folder(slot), load
+
+    def start(test, cache, load):
+        if cache and load:
+            load_slot(cache, seed_folder(build_key(test)))
+        elif cache:
+            os.makedirs(cache, exist_ok=True)
+        return run(test, options.sim, max(options.timeout, test["timeout"]), cache)
 
     # Run and report as each ends
     passed = failed = known_failing = marks_cleared = 0
     measured = {}
-    start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.j)) as pool:
+    start_time = time.monotonic()
+    with SlotFolders(), concurrent.futures.ThreadPoolExecutor(max_workers=slots) as pool:
         jobs = {}
         while waiting or jobs:
-            while len(jobs) < max(1, options.j):
-                test = next_test()
+            while free_slots:
+                slot = free_slots[0]
+                test = next_test(slot)
                 if test is None:
                     break
-                jobs[pool.submit(run, test, options.sim, max(options.timeout, test["timeout"]))] = test
+                free_slots.pop(0)
+                cache, load = cache_for(test, slot)
+                jobs[pool.submit(start, test, cache, load)] = (test, slot)
+            if not jobs:
+                print("error: tests left that no run can start: " + " ".join(test["name"] for test in waiting),
+                      file=sys.stderr)
+                return 2
             done, _ = concurrent.futures.wait(jobs, return_when=concurrent.futures.FIRST_COMPLETED)
             for job in done:
-                test = jobs.pop(job)
+                test, slot = jobs.pop(job)
+                free_slots.append(slot)
                 name = test["name"]
                 built.add(build_key(test))
                 reason, log, seconds, cpu = job.result()
@@ -274,7 +368,7 @@ def main():
     # Name the tests that take longest
     if measured:
         longest = sorted(measured.items(), key=lambda item: -item[1])[:10]
-        print(f"tests done after {time.monotonic() - start:.0f} s, {sum(measured.values()):.0f} s of CPU; "
+        print(f"tests done after {time.monotonic() - start_time:.0f} s, {sum(measured.values()):.0f} s of CPU; "
               "longest in CPU time: " + ", ".join(f"{name} {seconds:.0f} s" for name, seconds in longest))
     if measured and options.save_times:
         os.makedirs(os.path.dirname(options.save_times) or ".", exist_ok=True)
