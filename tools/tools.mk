@@ -5,17 +5,18 @@ SIM_THREADS ?= 1
 SIM_CMD = poppy sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
   --timescale 1ns/1ps -f {files} --top {top} --seed {seed} {args}
 
-# Tests of the same sources and options share one compiled image. The mutants
-# build copies of their own, so they compile afresh.
-SIM_CACHE = $(BUILD)/simcache
+# Each run gets its cache folder from the test runner ({cache}). Poppy
+# rewrites a cached image and its .link file in place on every run, so the
+# runner never gives one folder to two runs at once. The mutants build copies
+# of their own, so they compile afresh.
 
-# Clear the slow mark of each image before a test. Under load, Poppy now and
-# then writes <key>.slow beside an image and drops its .link file, and every later
-# run of that image then keeps no link and stays in its slowest form, three to
-# five times the CPU time of a linked run.
-SIM_TEST_CMD = sh -c "for mark in $(SIM_CACHE)/*.slow; do \
+# Clear the slow mark of the image before a test. On a crowded machine, Poppy
+# now and then writes <key>.slow beside an image and drops its .link file, and
+# every later run of that image then keeps no link and stays in its slowest
+# form, three to five times the CPU time of a linked run.
+SIM_TEST_CMD = sh -c "for mark in {cache}/*.slow; do \
   test -e \"$$mark\" || continue; rm -f \"$$mark\"; echo \"simulator cache: cleared $$mark\"; done; \
-  exec \"$$@\"" sim $(SIM_CMD) --cache $(SIM_CACHE)
+  exec \"$$@\"" sim $(SIM_CMD) --cache {cache}
 
 # Synthesis lint: refuses latches, loops, undriven and multiply driven nets
 ELAB_OPTS ?=
