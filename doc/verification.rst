@@ -43,9 +43,36 @@ Make targets
 
 A test passes when the simulator exits with 0 and the test prints ``TEST PASSED``. A failed assertion, an ``$error``, a ``TEST FAILED`` line, a missing ``TEST PASSED`` line or a time-out fails it. The runner also stops a test whose log passes 256 MB and keeps the first 16 MB of it, because a deliberate test bug once made a monitor print on every cycle until the log reached 16 GB. Such a stop counts as a kill of a mutant only when the log holds a failure, and is treated like a time-out otherwise. Tests listed in ``dv/known_failing.list`` still run, and their failures are reported without failing the run.
 
-``make ci`` runs every target marked for CI above. It makes the test cases first, and then runs three phases: lint, elaboration, ``make formal-ci`` and ``make coverage-ci`` side by side, with the coverage builds and runs on six cores, then the tests six at a time (``CI_J``) with 1,800 seconds each (``CI_TEST_TIMEOUT``), then the mutants. The tests run apart because each simulator run takes about 1.3 cores, and an earlier CI that ran everything side by side put 18 processes on the 8 cores, slowed every run several times and timed out five long tests. The mutants of ``make mutants-ci`` follow the tests and take each test's result without a fault from that run instead of simulating it again. ``dv/run_tests.py`` starts the longest test of every build first, so that the other tests of the build reuse its image, and then the others longest first. It takes the order from the CPU times in ``dv/test_times.tsv``, and a test without a time there starts first. It writes the CPU time of every test it runs to ``build/test/times.tsv``, which is copied to ``dv/test_times.tsv`` after a whole run of ``make test``. Until that file is committed, the tests start in the order of their lists. ``.ci/run`` checks the tools, calls ``make ci`` and ends with the closing line of every part and the run's wall and CPU time.
+``make ci`` runs every target marked for CI above. It makes the test cases first, and then runs three phases: lint, elaboration, ``make formal-ci`` and ``make coverage-ci`` side by side, with the coverage builds and runs on six cores, then the tests six at a time (``CI_J``) with 1,800 seconds each (``CI_TEST_TIMEOUT``), then the mutants. The tests run apart because each simulator run takes about 1.3 cores, and an earlier CI that ran everything side by side put 18 processes on the 8 cores, slowed every run several times and timed out five long tests. The mutants of ``make mutants-ci`` follow the tests and take each test's result without a fault from that run instead of simulating it again. ``dv/run_tests.py`` starts the longest test of every build first and alone, with a cache folder of its own (``build/simcache/first/``), and then the others longest first. Each of its run slots has its own cache folder, which the runner fills from the first run's folder before the slot's first test of that build and removes at the end, so a build is compiled once and no two runs share a cache folder. A free slot takes a test of the build it already holds when one is among the next tests in line. It takes the order from the CPU times in ``dv/test_times.tsv``, and a test without a time there starts first. It writes the CPU time of every test it runs to ``build/test/times.tsv``, which is copied to ``dv/test_times.tsv`` after a whole run of ``make test``. Until that file is committed, the tests start in the order of their lists. ``.ci/run`` checks the tools, calls ``make ci`` and ends with the closing line of every part and the run's wall and CPU time.
 
-``.ci/run`` was last run from a fresh clone with an empty ``HOME`` on the 8-core machine, with no other jobs on it, and passed in 1,385 seconds, within the half-hour aim. ``make coverage-ci`` gave 97.5% of the lines, 94.7% of the branches and all 9 cover points in 488 seconds. ``make test`` ran its 245 tests in 717 seconds with 5,610 seconds of CPU (242 passed, and the 3 listed tests failed as listed), the longest being ``la_oversize_desc`` with 164 seconds of CPU, and ``make mutants-ci`` killed 27 rows, with 5 equivalent and 2 waived. An earlier run took 4,435 seconds, with 21,046 seconds of CPU in the tests, and the cause of that difference was not found.
+``.ci/run`` passed in 1,385 seconds, within the half-hour aim, from a fresh clone with an empty ``HOME`` on the 8-core machine with no other jobs on it. ``make coverage-ci`` gave 97.5% of the lines, 94.7% of the branches and all 9 cover points in 488 seconds. ``make test`` ran its 245 tests in 717 seconds with 5,610 seconds of CPU (242 passed, and the 3 listed tests failed as listed), and ``make mutants-ci`` killed 27 rows, with 5 equivalent and 2 waived. Another run of the same tree took about three times as long, with about four times the CPU time in its tests.
+
+The CPU time of a test depends on the state of the simulator's cache. Beside the compiled image of each build, the simulator keeps a link file of the parts that runs compiled further while they ran, and it rewrites both files in place on every run. How much a run links is decided while it runs, so it changes from run to run on a busy machine, and every later run of that build starts from what the last run left. Under heavy load a run can also drop the link and write a slow mark. These runs of ``make test ONLY=cluster_errors``, one at a time on one cache beside other jobs, show the spread:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Runs
+     - Load on 8 cores
+     - CPU time of each
+   * - First and second run of a new cache
+     - about 13
+     - 30.6 and 25.5 s, link file 384 MB, then 502 MB
+   * - Next four runs
+     - about 13
+     - 6.7, 5.4, 5.5 and 5.0 s
+   * - First run of a second new cache
+     - about 13
+     - 18.9 s, link file 86 MB
+   * - Later runs, after two tests of the build ran at once
+     - 13 to 18
+     - 17.0, 17.0 and 19.5 s, link file 264 MB
+   * - Second run of a new cache, the simulator called alone
+     - about 19
+     - 39.3 s, the link dropped and a slow mark written, against 25.6 s for the first run
+
+The same test thus took 5.0 or 17 to 30 seconds of CPU on the same tree, and the fourfold spread between the two CI runs is most likely of that kind. Their tests ran six at a time, each run of about 1.3 cores, so the first runs of each build met a full machine, and parallel runs of one build could write over each other's link. The simulator's own statistics counted no restart after an internal fault in the five runs that printed them, and the coverage builds no longer run beside the tests. The test runner now gives every run slot a cache folder of its own, so no two runs write one cache file, and the slow mark is removed before each run, so the next run links again. A build whose first run linked little can still run slowly for the whole of ``make test``, because its slots copy that first run's link.
 
 Top-level testbench
 -------------------
@@ -796,7 +823,7 @@ The Murphi models and their results are described in the Texoma-DFA protocol mod
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 34 deliberate test bugs, each a one-line fault except M38 and M42, which change adjacent lines. ``dv/mutants/draw.py`` drew 30 lines once, with a fixed seed, across the units in proportion to their logic and half of them in control logic, and picked each fault from a fixed list of operators. A row gives the old and the new text of its line, which never change, and the test that must fail with the fault in place. M38, M42, M43, M44 and M45 were written by hand, to show that the progress monitors fail when a thread is kept waiting (see Progress). M06 left the table when the match unit's head selection was rewritten and its line was gone.
+The mutant table ``dv/mutants/mutants.tsv`` holds 35 deliberate test bugs, each a one-line fault except M38 and M42, which change adjacent lines. ``dv/mutants/draw.py`` drew 30 lines once, with a fixed seed, across the units in proportion to their logic and half of them in control logic, and picked each fault from a fixed list of operators. A row gives the old and the new text of its line, which never change, and the test that must fail with the fault in place. M38, M42, M43, M44 and M45 were written by hand, to show that the progress monitors fail when a thread is kept waiting (see Progress), and they do not count toward the 30. M02, M03 and M06 left the table when their lines were gone. The draw then topped up each unit to the share recorded at the first draw, from the lines of the RTL at the time, with a seed made from the table's seed and the unit's row count. The last top-up drew M46 from the match unit's present RTL, so 30 drawn rows stand, 15 of them in control logic. You top up a unit with ``python3 dv/mutants/draw.py UNIT --top-up``, and you must commit the new rows before you run them.
 
 ``make mutants`` applies every row to its own copy of the tree under ``build/mutants/``, checks that the copy still elaborates, and runs the row's test, which must first pass without the fault. A row is killed when its test fails. ``make mutants ROWS="M16 M24" J=2`` runs the named rows only. The last column marks the rows that are not expected to fail their test:
 
@@ -816,8 +843,8 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 34 deliberate test bugs, each 
      - 27
      - Every row not listed below
    * - Equivalent
-     - 5
-     - M10, M16, M23, M30, M32
+     - 6
+     - M10, M16, M23, M30, M32, M46
    * - Waived
      - 2
      - M05 (intake priority that the specification leaves open), M33 (the cycle in which a retiring slot reads FREE)
@@ -859,15 +886,20 @@ Each proof compares the design and the mutant at the ports of the unit named bel
      - ``txd_match_follow``
      - The narrower cast of the spill increment keeps its value
      - 7 s
+   * - M46
+     - ``txd_match_walk``
+     - The chain index is all ones instead of zero only when a walk starts with no open chain of its flow. The new walker then takes a predecessor that it never reads, because its wait flag stays clear
+     - 161 s
 
 Two kinds of proof are used. Where the fault is combinational (M30, M32), the wrappers (RAMs, FIFOs and pipeline registers) are the same on both sides, so they are boxed and compared at their pins, and SAT induction sees only the unit's own logic. M30 also keeps each wide data path, and each sixteen entries of its read tag table, in one partition. Before the wrappers were boxed, it took about 15 minutes.
 
-Where the fault reaches registers that are read only under a valid bit (M10, M16, M23), induction from free states cannot show that the difference stays unread. These proofs start both sides from the same all-zero state with the reset input free, so registers without a reset start equal on both sides, and they search for an invariant with PDR, after ABC's two-step register correspondence for M16 and M23. Only the nets that differ are left unmatched:
+Where the fault reaches registers that are read only under a valid bit (M10, M16, M23, M46), induction from free states cannot show that the difference stays unread. These proofs start both sides from the same all-zero state with the reset input free, so registers without a reset start equal on both sides, and they search for an invariant with PDR, after ABC's two-step register correspondence for M16 and M23. Only the nets that differ are left unmatched:
 
 * M10 leaves the MSHR block's own nets unmatched, and a wrapper (``formal/mutant_m10_env.sv``) resets the block in the first cycle.
 * M16 leaves unmatched the thread count and scan bits of the binding and announce stages, the create stage's count and its valid flag, with the FIFOs boxed and two clusters of two lanes.
+* M46 leaves unmatched the chain index, its valid flag and the walkers' predecessor registers, with the arbiters, the request register and the line buffer boxed, so that the wait flags and the predecessors they guard sit in one partition.
 * M23 compares only the ports. Its set RAMs cannot be boxed, because the fault changes their read enables, so every RAM stays in as flops, with a pending-flow table of eight sets of two ways, 2-bit flow IDs and four segments, which ``formal/mutant_m23_sizes.sed`` sets on top of the formal sizes. The same proof with four ways, 4-bit flow IDs and 16 segments also passed, in 8.5 minutes.
 
 Since the lane balance went into the create stage, the M16 proof has a second strategy for the lowest bit of each lane group's best key in the balance search. At two lanes that bit has no driver on either side, and with x-propagation off the proof took it as two free values that disagree. The second strategy proves the partitions of that bit with x-propagation on (bounded, depth 2), while every other partition keeps the proof above.
 
-The M16 and M23 proof files were also run on faults that do change the ports (a thread count one short, and a set bank that is never read by a finish), and both failed as they should.
+The M16, M23 and M46 proof files were also run on faults that do change the ports (a thread count one short, a set bank that is never read by a finish, and a chain index held at walker 3), and each failed as it should. The M46 proof failed on the wait and successor flags.
