@@ -42,7 +42,7 @@ ci:
 	exit $$rc
 
 ci-tests:
-	@rc=0; $(MAKE) --no-print-directory test || rc=1; \
+	@rc=0; $(MAKE) --no-print-directory test TEST_DROP_CACHE=1 || rc=1; \
 	$(MAKE) --no-print-directory mutants-ci MUTANT_BASELINE=$(BUILD)/test || rc=1; \
 	exit $$rc
 
@@ -67,7 +67,7 @@ selftest:
 # Run unit and top-level tests
 test: selftest
 	$(MAKE) --no-print-directory -j $(J) cases
-	$(PYTHON) dv/run_tests.py -j $(J) --timeout $(TEST_TIMEOUT) \
+	$(PYTHON) dv/run_tests.py -j $(J) --timeout $(TEST_TIMEOUT) $(if $(TEST_DROP_CACHE),--drop-cache) \
 	  --sim '$(SIM_TEST_CMD)' $(if $(ONLY),--only $(ONLY))
 
 # Measure line, branch and cover-point coverage of the RTL in Verilator, with

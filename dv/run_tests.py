@@ -241,6 +241,8 @@ def main():
     parser.add_argument("-j", type=int, default=4, help="tests run at once")
     parser.add_argument("--timeout", type=float, default=600, help="wall seconds per test")
     parser.add_argument("--only", nargs="+", metavar="NAME", help="run only these tests")
+    parser.add_argument("--drop-cache", action="store_true",
+                        help="remove the cache of each build once its last test has ended, to save disk")
     parser.add_argument("--save-times", metavar="FILE", default=os.path.join("build", "test", "times.tsv"),
                         help="record the time of every finished test in FILE, which dv/test_times.tsv copies")
     options = parser.parse_args()
@@ -347,6 +349,16 @@ def main():
                 free_slots.append(slot)
                 name = test["name"]
                 built.add(build_key(test))
+
+                # Drop a finished build's cache, which no later test reads
+                key = build_key(test)
+                if options.drop_cache and not any(build_key(other) == key for other in waiting) and \
+                        not any(build_key(other) == key for other, _ in jobs.values()):
+                    shutil.rmtree(seed_folder(key), ignore_errors=True)
+                    for other_slot, image in list(slot_image.items()):
+                        if image == key and other_slot in free_slots:
+                            shutil.rmtree(slot_folder(other_slot), ignore_errors=True)
+                            slot_image.pop(other_slot)
                 reason, log, seconds, cpu = job.result()
                 if not (reason or "").startswith(("timed out", "cannot start")):
                     measured[name] = cpu
