@@ -74,6 +74,8 @@ The CPU time of a test depends on the state of the simulator's cache. Beside the
 
 The same test thus took 5.0 or 17 to 30 seconds of CPU on the same tree, and the fourfold spread between the two CI runs is most likely of that kind. Their tests ran six at a time, each run of about 1.3 cores, so the first runs of each build met a full machine, and parallel runs of one build could write over each other's link. The simulator's own statistics counted no restart after an internal fault in the five runs that printed them, and the coverage builds no longer run beside the tests. The test runner now gives every run slot a cache folder of its own, so no two runs write one cache file, and the slow mark is removed before each run, so the next run links again. A build whose first run linked little can still run slowly for the whole of ``make test``, because its slots copy that first run's link.
 
+The last ``.ci/run``, on a fresh clone of the tree with run slots and the M46 proof, was stopped before its end. It ran at a load of 16 to 44 from other jobs on the 8 cores. Lint, elaboration, the 14 CI proofs and ``make coverage-ci`` (97.5% of the lines, 94.7% of the branches and all 9 cover points, 2,335 seconds) passed in about 44 minutes. The run was stopped 8 minutes into the tests, after 5 passed, because the shared disk was running short and its simulator cache had reached 5.5 GB. That run still kept every build's cache to the end, which ``TEST_DROP_CACHE`` now avoids. Its five tests, each the first run of its build with the compile, took 115 to 199 seconds of CPU (``cluster_mshr_full`` 199 seconds), against 224 to 439 seconds in ``dv/test_times.tsv``. ``make mutants-ci`` did not run, and so the half-hour aim was not measured on the present tree.
+
 Top-level testbench
 -------------------
 
@@ -856,7 +858,7 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 35 deliberate test bugs, each 
 
 The ingress and payload buffer rows are caught by the unit tests of ``dv/unit/ingress``: M21 by ``ingress_same_set``, M22 by ``ingress_basic`` and M24 by ``pb_row_ends``. In M24 a window that ends exactly at a row end also claims the next row's bank, so it waits for, or blocks, a requester of that bank. The testbench catches it because a window may be refused only for a bank that it needs.
 
-Each proof compares the design and the mutant at the ports of the unit named below. The times are wall times from the passing ``make mutants-ci`` run.
+Each proof compares the design and the mutant at the ports of the unit named below. The times are wall times from the passing ``make mutants-ci`` run, and that of M46 from ``make mutants ROWS=M46 J=2`` at a load of about 13 on the 8 cores.
 
 .. list-table::
    :header-rows: 1
