@@ -43,7 +43,7 @@ Make targets
 
 A test passes when the simulator exits with 0 and the test prints ``TEST PASSED``. A failed assertion, an ``$error``, a ``TEST FAILED`` line, a missing ``TEST PASSED`` line or a time-out fails it. The runner also stops a test whose log passes 256 MB and keeps the first 16 MB of it, because a deliberate test bug once made a monitor print on every cycle until the log reached 16 GB. Such a stop counts as a kill of a mutant only when the log holds a failure, and is treated like a time-out otherwise. Tests listed in ``dv/known_failing.list`` still run, and their failures are reported without failing the run.
 
-``make ci`` runs every target marked for CI above. It makes the test cases first, and then runs three phases: lint, elaboration, ``make formal-ci`` and ``make coverage-ci`` side by side, with the coverage builds and runs on six cores, then the tests six at a time (``CI_J``) with 1,800 seconds each (``CI_TEST_TIMEOUT``), then the mutants. The tests run apart because each simulator run takes about 1.3 cores, and an earlier CI that ran everything side by side put 18 processes on the 8 cores, slowed every run several times and timed out five long tests. The mutants of ``make mutants-ci`` follow the tests and take each test's result without a fault from that run instead of simulating it again. ``dv/run_tests.py`` starts the longest test of every build first and alone, with a cache folder of its own (``build/simcache/first/``), and then the others longest first. Each of its run slots has its own cache folder, which the runner fills from the first run's folder before the slot's first test of that build and removes at the end, so a build is compiled once and no two runs share a cache folder. A free slot takes a test of the build it already holds when one is among the next tests in line. In ``make ci`` the runner also removes a build's cache once its last test has ended (``TEST_DROP_CACHE=1``), because an image and its link file take up to 850 MB on disk for ``tb_cluster`` alone, and the caches of all 30 builds and the slots' copies would otherwise stay on disk until the run ends. It takes the order from the CPU times in ``dv/test_times.tsv``, and a test without a time there starts first. It writes the CPU time of every test it runs to ``build/test/times.tsv``, which is copied to ``dv/test_times.tsv`` after a whole run of ``make test``. Until that file is committed, the tests start in the order of their lists. ``.ci/run`` checks the tools, calls ``make ci`` and ends with the closing line of every part and the run's wall and CPU time.
+``make ci`` runs every target marked for CI above. It makes the test cases first, and then runs three phases: lint, elaboration, ``make formal-ci`` and ``make coverage-ci`` side by side, with the coverage builds and runs on six cores, then the tests six at a time (``CI_J``) with 1,800 seconds each (``CI_TEST_TIMEOUT``), then the mutants. The tests run apart because each simulator run takes about 1.3 cores, and an earlier CI that ran everything side by side put 18 processes on the 8 cores, slowed every run several times and timed out five long tests. The mutants of ``make mutants-ci`` follow the tests and take each test's result without a fault from that run instead of simulating it again. ``dv/run_tests.py`` starts the longest test of every build first and alone, with a cache folder of its own (``build/simcache/first/``), and then the others longest first. Each of its run slots has its own cache folder, which the runner fills from the first run's folder before the slot's first test of that build and removes at the end, so a build is compiled once and no two runs share a cache folder. A free slot takes a test of the build it already holds when one is among the next tests in line. It takes the order from the CPU times in ``dv/test_times.tsv``, and a test without a time there starts first. It writes the CPU time of every test it runs to ``build/test/times.tsv``, which is copied to ``dv/test_times.tsv`` after a whole run of ``make test``. Until that file is committed, the tests start in the order of their lists. In ``make ci`` the test runner also removes a build's cache once its last test has ended (``TEST_DROP_CACHE=1``), because an image and its link file take up to 850 MB on disk for ``tb_cluster`` alone, and the caches of all 30 builds and the slots' copies would otherwise stay on disk until the run ends. ``.ci/run`` checks the tools, calls ``make ci`` and ends with the closing line of every part and the run's wall and CPU time.
 
 ``.ci/run`` passed in 1,385 seconds, within the half-hour aim, from a fresh clone with an empty ``HOME`` on the 8-core machine with no other jobs on it. ``make coverage-ci`` gave 97.5% of the lines, 94.7% of the branches and all 9 cover points in 488 seconds. ``make test`` ran its 245 tests in 717 seconds with 5,610 seconds of CPU (242 passed, and the 3 listed tests failed as listed), and ``make mutants-ci`` killed 27 rows, with 5 equivalent and 2 waived. Another run of the same tree took about three times as long, with about four times the CPU time in its tests.
 
