@@ -25,6 +25,8 @@ module txd_lane_queue_props
     input logic                      i_s5_marker,
     input logic                      i_s6_valid,
     input entry_t                    i_s6_entry,
+    input logic                      i_issue_valid,
+    input entry_t                    i_issue_entry,
     input logic                      i_wake_fire,
     input entry_t                    i_wake_entry,
     input logic                      i_wake_to_fetch,
@@ -56,13 +58,18 @@ module txd_lane_queue_props
   localparam logic [2:0] T_REFILL = 3'd5;
   localparam logic [2:0] T_ENDING = 3'd6;
   localparam logic [2:0] T_HELD = 3'd7;
+  localparam logic [1:0] W_NONE = 2'd0;
+  localparam logic [1:0] W_FLIGHT = 2'd2;
+  localparam logic [1:0] W_AHEAD = 2'd3;
 
-  // Internal view of the entry states
-  logic [2:0] state[LANE_THREADS];
+  // Internal view of the entry states and of their next windows
+  logic [2:0] state [LANE_THREADS];
+  logic [1:0] window[LANE_THREADS];
 
   always_comb begin
     for (int e = 0; e < LANE_THREADS; e++) begin
-      state[e] = txd_lane_queue.state_r[e];
+      state[e]  = txd_lane_queue.state_r[e];
+      window[e] = txd_lane_queue.window_r[e];
     end
   end
 
@@ -81,11 +88,23 @@ module txd_lane_queue_props
   logic [LANE_THREADS-1:0] one_event_ok;
   logic [             2:0] s5_target;
   logic [             2:0] wake_target;
+  logic                    taken_any;
+
+  // Return where a thread at the end of its window goes
+  // It steps on when its next window is in or lands in this cycle, and
+  // otherwise waits, with the fetch on its way or not yet taken.
+  function automatic logic [2:0] window_end_target(input entry_t e);
+    if (window[e] == W_AHEAD || (i_win_valid && i_win_entry == e)) return T_READY;
+    if (window[e] == W_FLIGHT || (taken_any && o_fetch_entry == e)) return T_REFILL;
+    return T_FETCH;
+  endfunction
 
   always_comb begin
+    taken_any = i_fetch_taken && o_fetch_valid;
     s5_target = i_s5_to_ready ? T_READY : i_s5_to_parked ? T_PARKED
-              : i_s5_to_fetch ? T_FETCH : i_s5_to_held ? T_HELD : T_ENDING;
-    wake_target = i_wake_to_fetch ? T_FETCH : i_wake_to_ending ? T_ENDING : T_READY;
+              : i_s5_to_fetch ? window_end_target(i_s5_entry) : i_s5_to_held ? T_HELD : T_ENDING;
+    wake_target = i_wake_to_fetch ? window_end_target(i_wake_entry)
+                : i_wake_to_ending ? T_ENDING : T_READY;
     for (int e = 0; e < LANE_THREADS; e++) begin
       ev_create[e] = i_create_valid && o_free_entry == ENTRY_W'(e);
       ev_pop[e] = i_pop && o_ready_valid && o_ready_entry == ENTRY_W'(e);
@@ -93,8 +112,8 @@ module txd_lane_queue_props
           && (i_s5_to_ready || i_s5_to_parked || i_s5_to_fetch || i_s5_to_ending || i_s5_to_held);
       ev_s6[e] = i_s6_valid && i_s6_entry == ENTRY_W'(e);
       ev_wake[e] = i_wake_fire && i_wake_entry == ENTRY_W'(e);
-      ev_fetch[e] = i_fetch_taken && o_fetch_valid && o_fetch_entry == ENTRY_W'(e);
-      ev_win[e] = i_win_valid && i_win_entry == ENTRY_W'(e);
+      ev_fetch[e] = taken_any && o_fetch_entry == ENTRY_W'(e) && state[e] == T_FETCH;
+      ev_win[e] = i_win_valid && i_win_entry == ENTRY_W'(e) && state[e] == T_REFILL;
       ev_done[e] = done_valid && done_entry == ENTRY_W'(e);
       ev_unhold[e] = unhold_valid && unhold_entry == ENTRY_W'(e);
       one_event_ok[e] = $countones({ev_create[e], ev_pop[e], ev_s5[e], ev_s6[e], ev_wake[e],
@@ -137,7 +156,10 @@ module txd_lane_queue_props
         || (i_wake_reserve_set && o_reserve_busy[i_wake_entry]))) begin
       env_ok = 1'b0;
     end
-    if (i_win_valid && state[i_win_entry] != T_REFILL) env_ok = 1'b0;
+    if (i_win_valid && window[i_win_entry] != W_FLIGHT) env_ok = 1'b0;
+    if (i_s5_valid && i_s5_to_fetch && window[i_s5_entry] == W_NONE) env_ok = 1'b0;
+    if (i_wake_fire && i_wake_to_fetch && window[i_wake_entry] == W_NONE) env_ok = 1'b0;
+    if (i_issue_valid && state[i_issue_entry] != T_ACTIVE) env_ok = 1'b0;
     if (i_release_valid && !o_reserve_busy[i_release_entry]) env_ok = 1'b0;
     if (i_marker_sent && !marker_pend[i_marker_entry]) env_ok = 1'b0;
   end
@@ -199,7 +221,7 @@ module txd_lane_queue_props
         end
         if (expect_nxt[e] != T_FETCH) begin
           fetch_wait_r[e] <= '0;
-        end else if (state[e] == T_FETCH && i_fetch_taken && !ev_fetch[e]) begin
+        end else if (state[e] == T_FETCH && taken_any && !ev_fetch[e]) begin
           fetch_wait_r[e] <= fetch_wait_r[e] + 1'b1;
         end
       end
@@ -288,7 +310,7 @@ module txd_lane_queue_props
       if (int'(held_wait_r[e]) > LANE_THREADS - 1) wait_ok = 1'b0;
       if (state[e] != expect_r[e]) track_ok = 1'b0;
       if (int'(ready_wait_r[e]) > LANE_THREADS - 1) wait_ok = 1'b0;
-      if (int'(fetch_wait_r[e]) > LANE_THREADS - 1) wait_ok = 1'b0;
+      if (int'(fetch_wait_r[e]) > LANE_THREADS) wait_ok = 1'b0;
       if (ev_pop[e] && ahead_r[e] != '0) order_ok = 1'b0;
       if (state[e] == T_READY && ahead_r[e] >= ready_now) order_ok = 1'b0;
       if (state[e] == T_READY
@@ -306,7 +328,8 @@ module txd_lane_queue_props
     end
     credit_ok = !o_credit_return
         || (state[done_entry] == T_ENDING && !o_reserve_busy[done_entry]
-            && !marker_pend[done_entry]);
+            && !marker_pend[done_entry] && window[done_entry] != W_FLIGHT
+            && !(o_fetch_valid && o_fetch_entry == done_entry));
   end
 
 `ifdef FORMAL
@@ -397,7 +420,7 @@ module txd_lane_queue_props
   else $error("txd_lane_queue_props: entry did not take its move");
   a_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_ok)
-  else $error("txd_lane_queue_props: ready, held or fetching entry passed over too often");
+  else $error("txd_lane_queue_props: ready, held or waiting entry passed over too often");
   a_pop_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok)
   else
@@ -441,6 +464,8 @@ bind txd_lane_queue txd_lane_queue_props u_lane_queue_props (
     .i_s5_marker       (i_s5_marker),
     .i_s6_valid        (i_s6_valid),
     .i_s6_entry        (i_s6_entry),
+    .i_issue_valid     (i_issue_valid),
+    .i_issue_entry     (i_issue_entry),
     .i_wake_fire       (i_wake_fire),
     .i_wake_entry      (i_wake_entry),
     .i_wake_to_fetch   (i_wake_to_fetch),

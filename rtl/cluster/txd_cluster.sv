@@ -95,6 +95,11 @@ module txd_cluster
   issue_t                       s0_issue          [ NUM_LANES];
   class_t                       issue_cls         [ NUM_LANES];
   logic      [   NUM_LANES-1:0] issue_valid;
+  entry_t                       issue_entry       [ NUM_LANES];
+  logic      [   NUM_LANES-1:0] issue_window_end;
+  logic      [   NUM_LANES-1:0] issue_more;
+  logic      [   NUM_LANES-1:0] issue_ahead;
+  logic      [LANE_THREADS-1:0] page_end          [ NUM_LANES];
   logic      [   NUM_LANES-1:0] issue_last_byte;
   logic      [   NUM_LANES-1:0] issue_window_last;
   logic      [STATE_BITS_W-1:0] issue_state_bits  [ NUM_LANES];
@@ -210,7 +215,9 @@ module txd_cluster
 
   // Lanes
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-    txd_lane_queue u_queue (
+    txd_lane_queue #(
+        .PREFETCH_PAGE_END(!PAGE_REPORTS)
+    ) u_queue (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .o_free_valid      (free_valid[l]),
@@ -232,6 +239,11 @@ module txd_cluster
         .i_s5_marker       (s5_marker[l]),
         .i_s6_valid        (s6_valid[l] && !fold[l]),
         .i_s6_entry        (s6_entry[l]),
+        .i_issue_valid     (issue_valid[l]),
+        .i_issue_entry     (issue_entry[l]),
+        .i_issue_window_end(issue_window_end[l]),
+        .i_issue_more      (issue_more[l]),
+        .o_issue_ahead     (issue_ahead[l]),
         .i_wake_fire       (wake_fire[l]),
         .i_wake_entry      (wake[l].entry),
         .i_wake_to_fetch   (wake_to_fetch[l]),
@@ -245,6 +257,7 @@ module txd_cluster
         .i_fetch_taken     (fetch_taken[l]),
         .i_win_valid       (win_valid[l]),
         .i_win_entry       (win_entry[l]),
+        .i_page_end        (page_end[l]),
         .i_release_valid   (release_valid[l]),
         .i_release_entry   (release_entry),
         .i_marker_sent     (marker_sent[l]),
@@ -271,6 +284,10 @@ module txd_cluster
         .o_s0_issue         (s0_issue[l]),
         .o_issue_cls        (issue_cls[l]),
         .o_issue_valid      (issue_valid[l]),
+        .o_issue_entry      (issue_entry[l]),
+        .o_issue_window_end (issue_window_end[l]),
+        .o_issue_more       (issue_more[l]),
+        .i_issue_ahead      (issue_ahead[l]),
         .o_issue_last_byte  (issue_last_byte[l]),
         .o_issue_window_last(issue_window_last[l]),
         .o_issue_state_bits (issue_state_bits[l]),
@@ -294,6 +311,7 @@ module txd_cluster
         .o_fetch_cur_page   (fetch_cur_page[l]),
         .o_fetch_next_page  (fetch_next_page[l]),
         .o_fetch_offset     (fetch_offset[l]),
+        .o_page_end         (page_end[l]),
         .i_win_valid        (win_valid[l]),
         .i_win_entry        (win_entry[l]),
         .i_win_data         (win_data[l]),

@@ -2,7 +2,9 @@
 
 module txd_lane_queue
   import txd_pkg::*;
-(
+#(
+    parameter bit PREFETCH_PAGE_END = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -28,6 +30,12 @@ module txd_lane_queue
     input logic   i_s6_valid,
     input entry_t i_s6_entry,
 
+    input  logic   i_issue_valid,
+    input  entry_t i_issue_entry,
+    input  logic   i_issue_window_end,
+    input  logic   i_issue_more,
+    output logic   o_issue_ahead,
+
     input logic i_hold_release,
 
     input logic   i_wake_fire,
@@ -44,6 +52,7 @@ module txd_lane_queue
     input  logic   i_fetch_taken,
     input  logic   i_win_valid,
     input  entry_t i_win_entry,
+    input  logic   [LANE_THREADS-1:0] i_page_end,
 
     input logic   i_release_valid,
     input entry_t i_release_entry,
@@ -67,6 +76,14 @@ module txd_lane_queue
     T_HELD   = 3'd7
   } thread_state_e;
 
+  // Next window of an entry, beyond the one it steps in
+  typedef enum logic [1:0] {
+    W_NONE   = 2'd0,
+    W_WANT   = 2'd1,
+    W_FLIGHT = 2'd2,
+    W_AHEAD  = 2'd3
+  } window_state_e;
+
   // Ready FIFO push ports, in the order of their slots within a cycle
   localparam int PUSH_LOSER = 0;
   localparam int PUSH_SWITCH = 1;
@@ -81,10 +98,20 @@ module txd_lane_queue
   thread_state_e                    state_nxt          [LANE_THREADS];
   logic          [LANE_THREADS-1:0] reserve_busy_r;
   logic          [LANE_THREADS-1:0] marker_pend_r;
+  window_state_e                    window_r           [LANE_THREADS];
+  window_state_e                    window_nxt         [LANE_THREADS];
+  logic          [LANE_THREADS-1:0] cross_pend_r;
+  logic          [LANE_THREADS-1:0] wait_bits;
+  logic          [LANE_THREADS-1:0] want_bits;
+  logic          [LANE_THREADS-1:0] demand_req;
+  logic          [LANE_THREADS-1:0] prefetch_req;
+  logic                             s5_window_there;
+  logic                             wake_window_there;
+  logic                             s5_cross;
+  logic                             wake_cross;
 
   logic          [LANE_THREADS-1:0] free_bits;
   logic          [LANE_THREADS-1:0] ready_bits;
-  logic          [LANE_THREADS-1:0] fetch_bits;
   logic          [LANE_THREADS-1:0] done_bits;
   logic          [LANE_THREADS-1:0] held_bits;
   // The release arbiter's one-hot grant is not needed beside its index
@@ -129,8 +156,10 @@ module txd_lane_queue
     for (int e = 0; e < LANE_THREADS; e++) begin
       free_bits[e]  = state_r[e] == T_FREE;
       ready_bits[e] = state_r[e] == T_READY;
-      fetch_bits[e] = state_r[e] == T_FETCH;
-      done_bits[e]  = (state_r[e] == T_ENDING) && !reserve_busy_r[e] && !marker_pend_r[e];
+      wait_bits[e]  = (state_r[e] == T_FETCH) || (state_r[e] == T_REFILL);
+      want_bits[e]  = window_r[e] == W_WANT;
+      done_bits[e]  = (state_r[e] == T_ENDING) && !reserve_busy_r[e] && !marker_pend_r[e]
+          && (window_r[e] != W_FLIGHT) && !(fetch_cand_valid_r && fetch_cand_r == ENTRY_W'(e));
       held_bits[e]  = state_r[e] == T_HELD;
       o_parked[e]   = (state_r[e] == T_PARKED) || held_bits[e];
     end
@@ -169,15 +198,32 @@ module txd_lane_queue
 
   assign unhold_valid = i_hold_release && unhold_any;
 
+  // Find the next window at the end of the current one
+  // A window that lands after the step was issued still counts, so the
+  // thread goes back to the ready FIFO instead of waiting.
+  assign s5_window_there = (window_r[i_s5_entry] == W_AHEAD)
+      || (i_win_valid && i_win_entry == i_s5_entry);
+  assign wake_window_there = (window_r[i_wake_entry] == W_AHEAD)
+      || (i_win_valid && i_win_entry == i_wake_entry);
+
+  // Tell the issue whether the next window is in, and note the crossing
+  // The issue then leaves the window end unflagged and the thread stays in
+  // its slot. The crossing is done at the write-back that takes the step.
+  assign o_issue_ahead = window_r[i_issue_entry] == W_AHEAD;
+  assign s5_cross = i_s5_valid && cross_pend_r[i_s5_entry]
+      && !i_s5_to_ready && !i_s5_to_parked && !i_s5_to_held;
+  assign wake_cross = i_wake_fire && cross_pend_r[i_wake_entry];
+
   // Collect the entries that become ready
   always_comb begin
-    push_valid[PUSH_LOSER]  = i_s5_valid && i_s5_to_ready;
+    push_valid[PUSH_LOSER]  = i_s5_valid && (i_s5_to_ready || (i_s5_to_fetch && s5_window_there));
     push_entry[PUSH_LOSER]  = i_s5_entry;
     push_valid[PUSH_SWITCH] = i_s6_valid;
     push_entry[PUSH_SWITCH] = i_s6_entry;
-    push_valid[PUSH_WAKE]   = i_wake_fire && !i_wake_to_fetch && !i_wake_to_ending;
+    push_valid[PUSH_WAKE]   = i_wake_fire && !i_wake_to_ending
+        && (!i_wake_to_fetch || wake_window_there);
     push_entry[PUSH_WAKE]   = i_wake_entry;
-    push_valid[PUSH_WINDOW] = i_win_valid;
+    push_valid[PUSH_WINDOW] = i_win_valid && (state_r[i_win_entry] == T_REFILL);
     push_entry[PUSH_WINDOW] = i_win_entry;
     push_valid[PUSH_UNHOLD] = unhold_valid;
     push_entry[PUSH_UNHOLD] = unhold_entry;
@@ -245,10 +291,19 @@ module txd_lane_queue
 
   // Hold the next window fetch in a register, so that the fetch ports
   // arbitrate between lanes on flops
+  // Threads that wait for their window go ahead of prefetches. Without
+  // PREFETCH_PAGE_END a window that finishes a page is fetched only when its
+  // thread waits for it, because its page report must not pass the thread's
+  // end report.
   always_comb begin
     for (int e = 0; e < LANE_THREADS; e++) begin
-      fetch_req[e] = fetch_bits[e] && !(fetch_cand_valid_r && fetch_cand_r == ENTRY_W'(e));
+      demand_req[e] = want_bits[e] && wait_bits[e]
+          && !(fetch_cand_valid_r && fetch_cand_r == ENTRY_W'(e));
+      prefetch_req[e] = want_bits[e] && !wait_bits[e] && (state_r[e] != T_ENDING)
+          && (PREFETCH_PAGE_END || !i_page_end[e])
+          && !(fetch_cand_valid_r && fetch_cand_r == ENTRY_W'(e));
     end
+    fetch_req = (demand_req != '0) ? demand_req : prefetch_req;
   end
 
   assign fetch_load = !fetch_cand_valid_r || i_fetch_taken;
@@ -286,6 +341,13 @@ module txd_lane_queue
   assign o_fetch_load  = fetch_load && fetch_pick_valid;
   assign o_fetch_pick  = fetch_pick;
 
+  // Return the state of a thread that reached the end of its window
+  function automatic thread_state_e fetch_wait(input entry_t e, input logic there);
+    if (there) return T_READY;
+    if ((window_r[e] == W_FLIGHT) || (i_fetch_taken && fetch_cand_r == e)) return T_REFILL;
+    return T_FETCH;
+  endfunction
+
   // Next entry states
   always_comb begin
     for (int e = 0; e < LANE_THREADS; e++) begin
@@ -296,10 +358,13 @@ module txd_lane_queue
       if (i_pop && head_entry_r == ENTRY_W'(e)) begin
         state_nxt[e] = T_ACTIVE;
       end
+      if (i_fetch_taken && fetch_cand_r == ENTRY_W'(e) && state_r[e] == T_FETCH) begin
+        state_nxt[e] = T_REFILL;
+      end
       if (i_s5_valid && i_s5_entry == ENTRY_W'(e)) begin
         if (i_s5_to_ready) state_nxt[e] = T_READY;
         if (i_s5_to_parked) state_nxt[e] = T_PARKED;
-        if (i_s5_to_fetch) state_nxt[e] = T_FETCH;
+        if (i_s5_to_fetch) state_nxt[e] = fetch_wait(ENTRY_W'(e), s5_window_there);
         if (i_s5_to_ending) state_nxt[e] = T_ENDING;
         if (i_s5_to_held) state_nxt[e] = T_HELD;
       end
@@ -311,13 +376,10 @@ module txd_lane_queue
       end
       if (i_wake_fire && i_wake_entry == ENTRY_W'(e)) begin
         state_nxt[e] = T_READY;
-        if (i_wake_to_fetch) state_nxt[e] = T_FETCH;
+        if (i_wake_to_fetch) state_nxt[e] = fetch_wait(ENTRY_W'(e), wake_window_there);
         if (i_wake_to_ending) state_nxt[e] = T_ENDING;
       end
-      if (i_fetch_taken && fetch_cand_r == ENTRY_W'(e)) begin
-        state_nxt[e] = T_REFILL;
-      end
-      if (i_win_valid && i_win_entry == ENTRY_W'(e)) begin
+      if (i_win_valid && i_win_entry == ENTRY_W'(e) && state_r[e] == T_REFILL) begin
         state_nxt[e] = T_READY;
       end
       if (done_valid && done_entry == ENTRY_W'(e)) begin
@@ -326,16 +388,60 @@ module txd_lane_queue
     end
   end
 
+  // Next window states
+  always_comb begin
+    for (int e = 0; e < LANE_THREADS; e++) begin
+      window_nxt[e] = window_r[e];
+      if (i_issue_valid && i_issue_entry == ENTRY_W'(e) && i_issue_more
+          && window_r[e] == W_NONE) begin
+        window_nxt[e] = W_WANT;
+      end
+      if (i_fetch_taken && fetch_cand_r == ENTRY_W'(e)) begin
+        window_nxt[e] = W_FLIGHT;
+      end
+      if (i_win_valid && i_win_entry == ENTRY_W'(e)) begin
+        window_nxt[e] = W_AHEAD;
+      end
+      if ((s5_cross && i_s5_entry == ENTRY_W'(e)) || (wake_cross && i_wake_entry == ENTRY_W'(e))) begin
+        window_nxt[e] = W_NONE;
+      end
+      if (push_valid[PUSH_WINDOW] && i_win_entry == ENTRY_W'(e)) begin
+        window_nxt[e] = W_NONE;
+      end
+      if (push_valid[PUSH_LOSER] && i_s5_to_fetch && i_s5_entry == ENTRY_W'(e)) begin
+        window_nxt[e] = W_NONE;
+      end
+      if (push_valid[PUSH_WAKE] && i_wake_to_fetch && i_wake_entry == ENTRY_W'(e)) begin
+        window_nxt[e] = W_NONE;
+      end
+      if (i_create_valid && o_free_entry == ENTRY_W'(e)) begin
+        window_nxt[e] = W_WANT;
+      end
+      if (done_valid && done_entry == ENTRY_W'(e)) begin
+        window_nxt[e] = W_NONE;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int e = 0; e < LANE_THREADS; e++) begin
-        state_r[e] <= T_FREE;
+        state_r[e]  <= T_FREE;
+        window_r[e] <= W_NONE;
       end
+      cross_pend_r <= '0;
       reserve_busy_r <= '0;
       marker_pend_r  <= '0;
     end else begin
-      state_r <= state_nxt;
+      state_r  <= state_nxt;
+      window_r <= window_nxt;
       for (int e = 0; e < LANE_THREADS; e++) begin
+        if ((s5_cross && i_s5_entry == ENTRY_W'(e)) || (wake_cross && i_wake_entry == ENTRY_W'(e))) begin
+          cross_pend_r[e] <= 1'b0;
+        end
+        if (i_issue_valid && i_issue_entry == ENTRY_W'(e)) begin
+          cross_pend_r[e] <= i_issue_window_end && o_issue_ahead;
+        end
         if (i_release_valid && i_release_entry == ENTRY_W'(e)) begin
           reserve_busy_r[e] <= 1'b0;
         end
@@ -360,6 +466,15 @@ module txd_lane_queue
 
 `ifndef SYNTHESIS
   for (genvar e = 0; e < LANE_THREADS; e++) begin : g_check
+    a_wait_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ((state_r[e] != T_FETCH) || (window_r[e] == W_WANT))
+        && ((state_r[e] != T_REFILL) || (window_r[e] == W_FLIGHT)))
+    else $error("txd_lane_queue: entry %0d waits with no window on the way", e);
+    a_free_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[e] == T_FREE |-> window_r[e] == W_NONE && !cross_pend_r[e])
+    else $error("txd_lane_queue: free entry %0d keeps a window state", e);
     a_held_clean :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r[e] == T_HELD |-> !marker_pend_r[e])
@@ -430,12 +545,30 @@ module txd_lane_queue
   else $error("txd_lane_queue: wake for an entry that is not parked");
   a_fetch_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fetch_cand_valid_r |-> state_r[fetch_cand_r] == T_FETCH)
-  else $error("txd_lane_queue: window fetch held for an entry that does not fetch");
-  a_win_refill :
+      fetch_cand_valid_r |-> window_r[fetch_cand_r] == W_WANT)
+  else $error("txd_lane_queue: window fetch held for an entry that does not want one");
+  a_win_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_win_valid |-> state_r[i_win_entry] == T_REFILL)
-  else $error("txd_lane_queue: window for an entry that is not refilling");
+      i_win_valid |-> window_r[i_win_entry] == W_FLIGHT)
+  else $error("txd_lane_queue: window for an entry with none in flight");
+  a_s5_fetch_coming :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s5_valid && i_s5_to_fetch |-> window_r[i_s5_entry] != W_NONE)
+  else $error("txd_lane_queue: entry %0d waits for a window never asked for", i_s5_entry);
+  a_wake_fetch_coming :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wake_fire && i_wake_to_fetch |-> window_r[i_wake_entry] != W_NONE)
+  else $error("txd_lane_queue: entry %0d waits for a window never asked for", i_wake_entry);
+  a_cross_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!s5_cross || window_r[i_s5_entry] == W_AHEAD)
+      && (!wake_cross || window_r[i_wake_entry] == W_AHEAD))
+  else $error("txd_lane_queue: window crossed without the next one in");
+  c_cross :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) s5_cross);
+  c_late_window :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s5_valid && i_s5_to_fetch && s5_window_there);
   a_reserve_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s5_valid && i_s5_reserve_set |-> !reserve_busy_r[i_s5_entry])

@@ -25,6 +25,10 @@ module txd_opcoll
     output issue_t                    o_s0_issue,
     output class_t                    o_issue_cls,
     output logic                      o_issue_valid,
+    output entry_t                    o_issue_entry,
+    output logic                      o_issue_window_end,
+    output logic                      o_issue_more,
+    input  logic                      i_issue_ahead,
     output logic                      o_issue_last_byte,
     output logic                      o_issue_window_last,
     output logic   [STATE_BITS_W-1:0] o_issue_state_bits,
@@ -51,6 +55,7 @@ module txd_opcoll
     output page_t        o_fetch_cur_page,
     output page_t        o_fetch_next_page,
     output logic   [7:0] o_fetch_offset,
+    output logic   [LANE_THREADS-1:0] o_page_end,
 
     input logic                  i_win_valid,
     input entry_t                i_win_entry,
@@ -88,6 +93,9 @@ module txd_opcoll
   logic                       s0_again_r;
   entry_t                     s0_entry_r;
   logic    [    WINDOW_W-1:0] s0_window;
+  logic    [    WINDOW_W-1:0] s0_bank_window      [2];
+  logic    [       POS_W:0]   s0_step;
+  logic                       s0_more;
   thread_t                    s0_thread;
   table_t                     s0_table;
   logic                       s0_err;
@@ -104,6 +112,8 @@ module txd_opcoll
   svec_t                      issue_svec_r;
   logic                       issue_last_byte_r;
   logic                       issue_window_last_r;
+  logic                       issue_window_last;
+  logic                       issue_more_r;
   logic    [STATE_BITS_W-1:0] issue_state_bits_r;
   logic    [ CLASS_ROW_W-1:0] class_row           [NUM_VSLOTS];
   logic    [ CLASS_ROW_W-1:0] issue_class_row;
@@ -114,7 +124,8 @@ module txd_opcoll
   thread_t                    create_thread;
   table_t                     create_table;
 
-  // Landing window entry, for the checks
+  // Landing window entry
+  logic                       win_bank;
   page_t                      win_cur_page;
   page_t                      win_next_page;
   logic    [             7:0] win_offset;
@@ -144,19 +155,24 @@ module txd_opcoll
   // at S0. The thread-indexed arrays are register-file macros at any size.
   assign pick_any = i_pick_valid || i_pick_again;
 
-  txd_ram_1r1w #(
-      .WIDTH        (WINDOW_W),
-      .DEPTH        (LANE_THREADS),
-      .FLOP_MAX_BITS(0)
-  ) u_window_ram (
-      .i_clk  (i_clk),
-      .i_we   (i_win_valid),
-      .i_waddr(i_win_entry),
-      .i_wdata(i_win_data),
-      .i_re   (pick_any),
-      .i_raddr(i_pick_entry),
-      .o_rdata(s0_window)
-  );
+  // Keep two windows a thread, the current one and the next
+  // A prefetched window lands in the bank that the thread does not read, so
+  // it may land while its thread is picked.
+  for (genvar b = 0; b < 2; b++) begin : g_window
+    txd_ram_1r1w #(
+        .WIDTH        (WINDOW_W),
+        .DEPTH        (LANE_THREADS),
+        .FLOP_MAX_BITS(0)
+    ) u_window_ram (
+        .i_clk  (i_clk),
+        .i_we   (i_win_valid && (win_bank == 1'(b))),
+        .i_waddr(i_win_entry),
+        .i_wdata(i_win_data),
+        .i_re   (pick_any),
+        .i_raddr(i_pick_entry),
+        .o_rdata(s0_bank_window[b])
+    );
+  end
 
   txd_ram_1r1w #(
       .WIDTH        ($bits(thread_t)),
@@ -243,8 +259,13 @@ module txd_opcoll
   // Every window starts at an offset of the thread's first offset plus a
   // multiple of the window size, so the position is kept as the low offset
   // bits less those of the first offset.
-  assign s0_pos   = s0_offset[POS_W-1:0] - s0_thread.first_offset[POS_W-1:0];
-  assign s0_byte  = s0_window[8*s0_pos+:8];
+  assign s0_step   = s0_offset[POS_W:0] - s0_thread.first_offset[POS_W:0];
+  assign s0_pos    = s0_step[POS_W-1:0];
+  assign s0_window = s0_bank_window[s0_step[POS_W]];
+  assign s0_byte   = s0_window[8*s0_pos+:8];
+
+  // Check for a window after the current one
+  assign s0_more   = ({1'b0, s0_offset} + 17'(WINDOW_BYTES) - 17'(s0_pos)) < {1'b0, s0_thread.len};
   assign s0_issue = s0_valid_r && (!s0_again_r || i_s0_stay);
 
   // Class RAMs, one per version slot
@@ -283,6 +304,7 @@ module txd_opcoll
       issue_svec_r        <= s0_svec;
       issue_last_byte_r   <= (s0_offset + 1'b1) == s0_thread.len;
       issue_window_last_r <= s0_pos == POS_W'(WINDOW_BYTES - 1);
+      issue_more_r        <= s0_more;
       issue_state_bits_r  <= s0_thread.state_bits;
     end
   end
@@ -308,7 +330,13 @@ module txd_opcoll
 
   assign o_issue_valid       = issue_valid_r;
   assign o_issue_last_byte   = issue_last_byte_r;
-  assign o_issue_window_last = issue_window_last_r;
+
+  // Step into a window that is already in without leaving the slot
+  assign o_issue_entry       = issue_entry_r;
+  assign o_issue_window_end  = issue_window_last_r;
+  assign o_issue_more        = issue_more_r;
+  assign issue_window_last   = issue_window_last_r && !i_issue_ahead;
+  assign o_issue_window_last = issue_window_last;
   assign o_issue_state_bits  = issue_state_bits_r;
 
   // Keep the operands for the write-back and the wake
@@ -319,7 +347,7 @@ module txd_opcoll
       .i_issue_entry      (issue_entry_r),
       .i_issue_svec       (issue_svec_r),
       .i_issue_last_byte  (issue_last_byte_r),
-      .i_issue_window_last(issue_window_last_r),
+      .i_issue_window_last(issue_window_last),
       .i_issue_state_bits (issue_state_bits_r),
       .o_s5_svec          (o_s5_svec),
       .i_wake_load        (i_wake_load),
@@ -349,9 +377,11 @@ module txd_opcoll
       .i_win_valid         (i_win_valid),
       .i_win_entry         (i_win_entry),
       .i_win_next_link     (i_win_next_link),
+      .o_win_bank          (win_bank),
       .o_win_cur_page      (win_cur_page),
       .o_win_next_page     (win_next_page),
-      .o_win_offset        (win_offset)
+      .o_win_offset        (win_offset),
+      .o_page_end          (o_page_end)
   );
 
 `ifndef SYNTHESIS
@@ -361,16 +391,10 @@ module txd_opcoll
       && !(i_wake_we && i_wake_entry == i_create_entry)
       && !(i_win_valid && i_win_entry == i_create_entry))
   else $error("txd_opcoll: creation meets another write");
-  a_win_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_win_valid |-> !(i_s5_we && i_s5_entry == i_win_entry)
-      && !(i_wake_we && i_wake_entry == i_win_entry))
-  else $error("txd_opcoll: window meets a write-back");
   a_pick_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pick_valid |-> !(i_s5_we && i_s5_entry == i_pick_entry)
-      && !(i_wake_we && i_wake_entry == i_pick_entry)
-      && !(i_win_valid && i_win_entry == i_pick_entry))
+      && !(i_wake_we && i_wake_entry == i_pick_entry))
   else $error("txd_opcoll: picked entry written in the read cycle");
   a_again_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pick_valid && i_pick_again))
@@ -386,11 +410,10 @@ module txd_opcoll
       i_s5_entry
   )))
   else $error("txd_opcoll: lane issued again without its write-back");
-  a_again_window :
+  a_again_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pick_again |-> !(i_win_valid && i_win_entry == i_pick_entry)
-      && !(i_wake_we && i_wake_entry == i_pick_entry))
-  else $error("txd_opcoll: lane picked again while its entry is written");
+      i_pick_again |-> !(i_wake_we && i_wake_entry == i_pick_entry))
+  else $error("txd_opcoll: lane picked again while its entry is woken");
 
   // Check every read against a shadow of the thread table
   txd_opcoll_shadow u_shadow (
