@@ -67,8 +67,11 @@ module txd_opcoll_shadow
   // case equality because a page link past the end of a segment is unknown
   // in both copies.
   svec_t                      svec_r        [ LANE_THREADS];
-  logic    [    WINDOW_W-1:0] window_r      [ LANE_THREADS];
-  logic    [       POS_W-1:0] pos_r         [ LANE_THREADS];
+  offset_t                    first_r       [ LANE_THREADS];
+  logic    [    WINDOW_W-1:0] window_r      [ LANE_THREADS] [2];
+  offset_t                    landed_r      [ LANE_THREADS];
+  logic    [             7:0] fetch_offset_r[ LANE_THREADS];
+  logic                       park_last_r   [ LANE_THREADS];
   offset_t                    len_r         [ LANE_THREADS];
   logic    [STATE_BITS_W-1:0] state_bits_r  [ LANE_THREADS];
   table_t                     table_r       [ LANE_THREADS];
@@ -84,12 +87,42 @@ module txd_opcoll_shadow
           base_hash: i_s0_base_hash
       };
 
+  // Return the window index, bank and position of an entry's next step
+  function automatic offset_t window_index(input entry_t e);
+    offset_t steps;
+    steps = svec_r[e].offset - first_r[e];
+    return steps >> POS_W;
+  endfunction
+
+  function automatic logic window_bank(input entry_t e);
+    logic [POS_W:0] steps;
+    steps = svec_r[e].offset[POS_W:0] - first_r[e][POS_W:0];
+    return steps[POS_W];
+  endfunction
+
+  function automatic logic [POS_W-1:0] window_pos(input entry_t e);
+    return svec_r[e].offset[POS_W-1:0] - first_r[e][POS_W-1:0];
+  endfunction
+
   // Follow the writes
+  // A window that lands is the next one after those already landed, and
+  // may land beside a step of its thread.
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < LANE_THREADS; e++) begin
+      if (i_win_valid && i_win_entry == ENTRY_W'(e)) begin
+        window_r[e][landed_r[e][0]] <= i_win_data;
+        landed_r[e] <= landed_r[e] + 1'b1;
+        fetch_offset_r[e] <= fetch_offset_r[e] + 8'(WINDOW_BYTES);
+        if (fetch_offset_r[e] >= PAGE_LAST_WINDOW) begin
+          cur_page_r[e]  <= next_page_r[e];
+          next_page_r[e] <= i_win_next_link;
+        end
+      end
       if (i_create_valid && i_create_entry == ENTRY_W'(e)) begin
         svec_r[e] <= i_create.svec;
-        pos_r[e] <= '0;
+        first_r[e] <= i_create.svec.offset;
+        landed_r[e] <= '0;
+        fetch_offset_r[e] <= i_create.svec.offset[7:0];
         len_r[e] <= i_create.len;
         state_bits_r[e] <= i_create.state_bits;
         table_r[e] <= '{
@@ -102,19 +135,18 @@ module txd_opcoll_shadow
       end else if (i_s5_we && i_s5_entry == ENTRY_W'(e)) begin
         svec_r[e]          <= i_s5_wsvec;
         svec_r[e].reserved <= svec_r[e].reserved;
-        pos_r[e]           <= pos_r[e] + 1'b1;
       end else if (i_wake_we && i_wake_entry == ENTRY_W'(e)) begin
         svec_r[e]          <= i_wake_wsvec;
         svec_r[e].reserved <= svec_r[e].reserved;
-        pos_r[e]           <= pos_r[e] + 1'b1;
-      end else if (i_win_valid && i_win_entry == ENTRY_W'(e)) begin
-        window_r[e] <= i_win_data;
-        pos_r[e]    <= '0;
-        if (svec_r[e].offset[7:0] >= PAGE_LAST_WINDOW) begin
-          cur_page_r[e]  <= next_page_r[e];
-          next_page_r[e] <= i_win_next_link;
-        end
       end
+    end
+  end
+
+  // Note whether each issued step ends its window with the next not yet in
+  always_ff @(posedge i_clk) begin
+    if (carry_valid_r[0]) begin
+      park_last_r[i_issue_entry] <= (window_pos(i_issue_entry) == POS_W'(WINDOW_BYTES - 1))
+          && (landed_r[i_issue_entry] != window_index(i_issue_entry) + offset_t'(2));
     end
   end
 
@@ -147,7 +179,9 @@ module txd_opcoll_shadow
   a_s0_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s0_issue |-> (i_s0_svec === svec_r[i_s0_entry])
-      && (i_s0_window === window_r[i_s0_entry]) && (i_s0_pos === pos_r[i_s0_entry])
+      && (landed_r[i_s0_entry] > window_index(i_s0_entry))
+      && (i_s0_window === window_r[i_s0_entry][window_bank(i_s0_entry)])
+      && (i_s0_pos === window_pos(i_s0_entry))
       && (i_s0_len === len_r[i_s0_entry])
       && (i_s0_state_bits === state_bits_r[i_s0_entry]))
   else $error("txd_opcoll: entry %0d read older than its last write", i_s0_entry);
@@ -166,12 +200,16 @@ module txd_opcoll_shadow
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake_we |-> (i_wake_svec === kept(
       svec_r[i_wake_entry]
   )) && (i_wake_state_bits === state_bits_r[i_wake_entry]) &&
-      (i_wake_window_last === (pos_r[i_wake_entry] == POS_W'(WINDOW_BYTES - 1))) &&
+      (i_wake_window_last === park_last_r[i_wake_entry]) &&
       (i_wake_last_byte === ((svec_r[i_wake_entry].offset + 1'b1) == len_r[i_wake_entry])))
   else $error("txd_opcoll: wake of entry %0d read stale operands", i_wake_entry);
+  a_win_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_win_valid |-> landed_r[i_win_entry] <= window_index(i_win_entry) + 1'b1)
+  else $error("txd_opcoll: window of entry %0d lands over one not yet used", i_win_entry);
   a_win_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_win_valid |-> (i_win_offset === svec_r[i_win_entry].offset[7:0])
+      i_win_valid |-> (i_win_offset === fetch_offset_r[i_win_entry])
       && (i_win_cur_page === cur_page_r[i_win_entry])
       && (i_win_next_page === next_page_r[i_win_entry]))
   else $error("txd_opcoll: window of entry %0d fetched with stale pages or offset", i_win_entry);

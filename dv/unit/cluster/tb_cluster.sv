@@ -345,6 +345,15 @@ module tb_cluster;
     $error("%0d: %s", cycle, msg);
   endtask
 
+  // Check the windows a thread fetched against the bytes it stepped
+  function automatic bit window_count_ok(input thread_c t);
+    int used;
+    used = (t.final_offset - 1) / WINDOW_BYTES + 1;
+    if (t.fetches == used) return 1;
+    return t.fetches == used + 1 && t.final_offset < int'(t.rec.len)
+        && used * WINDOW_BYTES < int'(t.rec.len);
+  endfunction
+
   // Build a thread and its expected records
   function automatic thread_c make_thread(input int lane, input int slot, input int group,
                                           input int start_state, input int len,
@@ -1119,6 +1128,10 @@ module tb_cluster;
             fail($sformatf("window request for unknown lane %0d entry %0d", lane, entry));
           end else begin
             off = t.fetch_offset;
+            if (off >= int'(t.rec.len)) begin
+              fail($sformatf("thread %0d fetched a window at %0d, past its end at %0d", t.id, off,
+                             t.rec.len));
+            end
             if (int'(win_req[p].offset) != off % PAGE_BYTES
                 || int'(win_req[p].cur_page) != t.pages[off/PAGE_BYTES]
                 || (off / PAGE_BYTES + 1 < t.pages.size()
@@ -1387,7 +1400,8 @@ module tb_cluster;
           if (accept_rec.last) begin
             t.marker_seen = 1;
             finished++;
-            if (t.fetches != (t.final_offset - 1) / WINDOW_BYTES + 1) begin
+            // A thread that ended on an error may have fetched the window after its last
+            if (!window_count_ok(t)) begin
               fail($sformatf(
                    "thread %0d fetched %0d windows for %0d steps", t.id, t.fetches, t.final_offset
                    ));
