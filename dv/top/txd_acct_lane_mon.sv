@@ -13,20 +13,15 @@ module txd_acct_lane_mon
     input entry_t                    i_s5_entry,
     input logic                      i_s6_valid,
     input entry_t                    i_s6_entry,
-    input logic                      i_fetch_taken,
-    input entry_t                    o_fetch_entry,
-    input logic                      i_win_valid,
-    input entry_t                    i_win_entry,
     input logic   [LANE_THREADS-1:0] i_free,
     input logic   [LANE_THREADS-1:0] i_ready,
-    input logic   [LANE_THREADS-1:0] i_fetch,
+    input logic   [LANE_THREADS-1:0] i_wait,
     input logic   [LANE_THREADS-1:0] o_parked
 );
 
   int cluster;
   int lane;
   logic [LANE_THREADS-1:0] active;
-  logic [LANE_THREADS-1:0] refill;
 
   initial begin
     cluster = txd_tb_pkg::txd_acct::path_index($sformatf("%m"), "g_cluster");
@@ -36,17 +31,18 @@ module txd_acct_lane_mon
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       active = '0;
-      refill = '0;
     end else begin
       // Classify the cycle that ends here
+      // A thread waits for its window only at the end of the current one, so
+      // a prefetch in flight for a thread that still steps is not a wait.
       if (txd_tb_pkg::txd_acct::open) begin
         logic [LANE_THREADS-1:0] ending;
         txd_tb_pkg::txd_empty_e cause;
-        ending = ~i_free & ~i_ready & ~i_fetch & ~o_parked & ~active & ~refill;
+        ending = ~i_free & ~i_ready & ~i_wait & ~o_parked & ~active;
         if (i_ready != '0) cause = txd_tb_pkg::EMPTY_READY;
         else if (active != '0) cause = txd_tb_pkg::EMPTY_ACTIVE;
         else if (o_parked != '0) cause = txd_tb_pkg::EMPTY_PARKED;
-        else if ((i_fetch | refill) != '0) cause = txd_tb_pkg::EMPTY_WINDOW;
+        else if (i_wait != '0) cause = txd_tb_pkg::EMPTY_WINDOW;
         else if (ending != '0) cause = txd_tb_pkg::EMPTY_ENDING;
         else cause = txd_tb_pkg::EMPTY_NONE;
         txd_tb_pkg::txd_acct::lane_cause[cluster][lane] = cause;
@@ -54,12 +50,10 @@ module txd_acct_lane_mon
         txd_tb_pkg::txd_acct::ready_sum[cluster][lane] += $countones(i_ready);
       end
 
-      // Follow the entries in a warp slot and those waiting for a window read
+      // Follow the entries in a warp slot
       if (i_pop) active[o_ready_entry] = 1'b1;
       if (i_s5_valid) active[i_s5_entry] = 1'b0;
       if (i_s6_valid) active[i_s6_entry] = 1'b0;
-      if (i_fetch_taken) refill[o_fetch_entry] = 1'b1;
-      if (i_win_valid) refill[i_win_entry] = 1'b0;
       if (i_create_valid) txd_tb_pkg::txd_acct::created(cluster, lane, int'(o_free_entry));
     end
   end
@@ -77,12 +71,8 @@ bind txd_lane_queue txd_acct_lane_mon u_acct_lane_mon (
     .i_s5_entry    (i_s5_entry),
     .i_s6_valid    (i_s6_valid),
     .i_s6_entry    (i_s6_entry),
-    .i_fetch_taken (i_fetch_taken),
-    .o_fetch_entry (o_fetch_entry),
-    .i_win_valid   (i_win_valid),
-    .i_win_entry   (i_win_entry),
     .i_free        (free_bits),
     .i_ready       (ready_bits),
-    .i_fetch       (fetch_bits),
+    .i_wait        (wait_bits),
     .o_parked      (o_parked)
 );
