@@ -103,8 +103,6 @@ module txd_lane_queue
   logic          [LANE_THREADS-1:0] cross_pend_r;
   logic          [LANE_THREADS-1:0] wait_bits;
   logic          [LANE_THREADS-1:0] want_bits;
-  logic          [LANE_THREADS-1:0] demand_req;
-  logic          [LANE_THREADS-1:0] prefetch_req;
   logic                             s5_window_there;
   logic                             wake_window_there;
   logic                             s5_cross;
@@ -291,19 +289,18 @@ module txd_lane_queue
 
   // Hold the next window fetch in a register, so that the fetch ports
   // arbitrate between lanes on flops
-  // Threads that wait for their window go ahead of prefetches. Without
+  // Prefetches and the fetches of waiting threads take turns. Putting the
+  // waiting threads first starves the prefetches whenever the ports are busy,
+  // and then most threads wait at the end of every window. Without
   // PREFETCH_PAGE_END a window that finishes a page is fetched only when its
   // thread waits for it, because its page report must not pass the thread's
   // end report.
   always_comb begin
     for (int e = 0; e < LANE_THREADS; e++) begin
-      demand_req[e] = want_bits[e] && wait_bits[e]
-          && !(fetch_cand_valid_r && fetch_cand_r == ENTRY_W'(e));
-      prefetch_req[e] = want_bits[e] && !wait_bits[e] && (state_r[e] != T_ENDING)
-          && (PREFETCH_PAGE_END || !i_page_end[e])
+      fetch_req[e] = want_bits[e] && (state_r[e] != T_ENDING)
+          && (wait_bits[e] || PREFETCH_PAGE_END || !i_page_end[e])
           && !(fetch_cand_valid_r && fetch_cand_r == ENTRY_W'(e));
     end
-    fetch_req = (demand_req != '0) ? demand_req : prefetch_req;
   end
 
   assign fetch_load = !fetch_cand_valid_r || i_fetch_taken;
