@@ -27,8 +27,21 @@ module txd_ready_wait_mon
     input logic   i_wake_to_fetch,
     input logic   i_wake_to_ending,
     input logic   i_win_valid,
-    input entry_t i_win_entry
+    input entry_t i_win_entry,
+    input logic   i_s5_window_there,
+    input logic   i_wake_window_there,
+    input logic   [LANE_THREADS-1:0] i_waiting
 );
+
+  // A thread that ends its window steps on when the next one is in, and only a
+  // window for a waiting thread makes it ready
+  logic s5_waits;
+  logic wake_waits;
+  logic win_ready;
+
+  assign s5_waits   = i_s5_to_fetch && !i_s5_window_there;
+  assign wake_waits = i_wake_to_fetch && !i_wake_window_there;
+  assign win_ready  = i_win_valid && i_waiting[i_win_entry];
 
   int key = -1;
   longint unsigned now;
@@ -60,7 +73,7 @@ module txd_ready_wait_mon
 
       // Follow the entries into and out of the warp slot
       if (i_pop && o_ready_valid) txd_tb_pkg::txd_ready_wait::taken(key, o_ready_entry, now);
-      if (i_s5_valid && (i_s5_to_parked || i_s5_to_fetch || i_s5_to_ending || i_s5_to_held)) begin
+      if (i_s5_valid && (i_s5_to_parked || s5_waits || i_s5_to_ending || i_s5_to_held)) begin
         txd_tb_pkg::txd_ready_wait::left(key, i_s5_entry);
       end
       if (i_s5_valid && !(i_s5_to_ready || i_s5_to_parked || i_s5_to_fetch || i_s5_to_ending || i_s5_to_held)) begin
@@ -68,7 +81,7 @@ module txd_ready_wait_mon
       end
 
       // Open the waits of entries that became ready, and queue them in the order model
-      if (i_s5_valid && i_s5_to_ready) begin
+      if (i_s5_valid && (i_s5_to_ready || (i_s5_to_fetch && !s5_waits))) begin
         txd_tb_pkg::txd_ready_wait::ready(key, i_s5_entry, now);
         txd_tb_pkg::txd_ready_wait::pushed(key, i_s5_entry, now, 0);
       end
@@ -76,11 +89,11 @@ module txd_ready_wait_mon
         txd_tb_pkg::txd_ready_wait::ready(key, i_s6_entry, now);
         txd_tb_pkg::txd_ready_wait::pushed(key, i_s6_entry, now, 1);
       end
-      if (i_wake_fire && !i_wake_to_fetch && !i_wake_to_ending) begin
+      if (i_wake_fire && !wake_waits && !i_wake_to_ending) begin
         txd_tb_pkg::txd_ready_wait::ready(key, i_wake_entry, now);
         txd_tb_pkg::txd_ready_wait::pushed(key, i_wake_entry, now, 2);
       end
-      if (i_win_valid) begin
+      if (win_ready) begin
         txd_tb_pkg::txd_ready_wait::ready(key, i_win_entry, now);
         txd_tb_pkg::txd_ready_wait::pushed(key, i_win_entry, now, 3);
       end
@@ -138,5 +151,8 @@ bind txd_lane_queue txd_ready_wait_mon u_ready_wait_mon (
     .i_wake_to_fetch (i_wake_to_fetch),
     .i_wake_to_ending(i_wake_to_ending),
     .i_win_valid     (i_win_valid),
-    .i_win_entry     (i_win_entry)
+    .i_win_entry     (i_win_entry),
+    .i_s5_window_there  (s5_window_there),
+    .i_wake_window_there(wake_window_there),
+    .i_waiting          (wait_bits)
 );
