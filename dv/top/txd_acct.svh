@@ -43,6 +43,16 @@ class txd_acct;
   static longint unsigned gap_sum;
   static longint unsigned gap_count;
 
+  // Window ends by how the next window was found, the waits for a window, and the fetch times
+  static longint unsigned window_in_slot;
+  static longint unsigned window_late;
+  static longint unsigned window_waits;
+  static longint unsigned window_wait_sum;
+  static longint unsigned first_waits;
+  static longint unsigned first_wait_sum;
+  static longint unsigned fetches;
+  static longint unsigned fetch_sum;
+
   // Threads held and ready per lane
   static longint unsigned resident_sum[NUM_CLUSTERS][NUM_LANES];
   static longint unsigned ready_sum[NUM_CLUSTERS][NUM_LANES];
@@ -108,6 +118,14 @@ class txd_acct;
       ready_sum[c][l] = 0;
     end
     lane_samples = 0;
+    window_in_slot = 0;
+    window_late = 0;
+    window_waits = 0;
+    window_wait_sum = 0;
+    first_waits = 0;
+    first_wait_sum = 0;
+    fetches = 0;
+    fetch_sum = 0;
     mshr_sum = 0;
     mshr_unsent_sum = 0;
     mshr_full_cycles = 0;
@@ -400,6 +418,11 @@ class txd_acct;
                       per(counter_steps, cycles)));
     tb_note($sformatf("  thread step interval: %.1f cycles between two steps of one thread on average (%0d intervals)",
                       per(gap_sum, gap_count), gap_count));
+
+    tb_note($sformatf("  window ends: %0d stepped on in the slot, %0d found the next window landed after the issue, %0d waited %.1f cycles on average",
+                      window_in_slot, window_late, window_waits, per(window_wait_sum, window_waits)));
+    tb_note($sformatf("  first windows: %0d waited %.1f cycles on average; window fetches: %0d, %.1f cycles from the port taking the request to the landing",
+                      first_waits, per(first_wait_sum, first_waits), fetches, per(fetch_sum, fetches)));
 
     // Spread of the lanes
     foreach (resident_sum[c, l]) begin
