@@ -333,6 +333,7 @@ module tb_cluster;
   int           fill_err_markers;
   int           terr_markers;
   int           page_cross_threads;
+  int           unused_windows;
   int           full_same_warps;
   int           full_parked_warps;
   int           oldest_picks;
@@ -1036,6 +1037,38 @@ module tb_cluster;
     end
   end
 
+  // Count window ends by how the next window was found
+  logic [NUM_LANES-1:0] cross_in_slot;
+  logic [NUM_LANES-1:0] late_window;
+  logic [NUM_LANES-1:0] window_wait;
+  logic [NUM_LANES-1:0] prefetch_taken;
+  longint               cross_in_slot_sum;
+  longint               late_window_sum;
+  longint               window_wait_sum;
+  longint               prefetch_sum;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_window_end
+    assign cross_in_slot[l] = dut.g_lane[l].u_queue.s5_cross;
+    assign late_window[l] = dut.s5_to_fetch[l] && dut.g_lane[l].u_queue.s5_window_there;
+    assign window_wait[l] = dut.s5_to_fetch[l] && !dut.g_lane[l].u_queue.s5_window_there;
+    assign prefetch_taken[l] = dut.fetch_taken[l]
+        && !dut.g_lane[l].u_queue.wait_bits[dut.fetch_entry[l]];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cross_in_slot_sum <= 0;
+      late_window_sum <= 0;
+      window_wait_sum <= 0;
+      prefetch_sum <= 0;
+    end else begin
+      cross_in_slot_sum <= cross_in_slot_sum + $countones(cross_in_slot);
+      late_window_sum <= late_window_sum + $countones(late_window);
+      window_wait_sum <= window_wait_sum + $countones(window_wait);
+      prefetch_sum <= prefetch_sum + $countones(prefetch_taken);
+    end
+  end
+
   // Ready wait bound
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_wait
     int wait_cycles[LANE_THREADS];
@@ -1401,6 +1434,7 @@ module tb_cluster;
             t.marker_seen = 1;
             finished++;
             // A thread that ended on an error may have fetched the window after its last
+            if (t.fetches > (t.final_offset - 1) / WINDOW_BYTES + 1) unused_windows++;
             if (!window_count_ok(t)) begin
               fail($sformatf(
                    "thread %0d fetched %0d windows for %0d steps", t.id, t.fetches, t.final_offset
@@ -2110,6 +2144,13 @@ module tb_cluster;
     expect_cover("fill_err", fill_err_markers);
     expect_cover("table_err", terr_markers);
     expect_cover("page_cross", page_cross_threads);
+    $display("tb_cluster: window ends: %0d stepped on in the slot, %0d found a late window, %0d waited; %0d prefetches",
+             cross_in_slot_sum, late_window_sum, window_wait_sum, prefetch_sum);
+    expect_cover("cross_in_slot", cross_in_slot_sum);
+    expect_cover("late_window", late_window_sum);
+    expect_cover("window_wait", window_wait_sum);
+    expect_cover("prefetch", prefetch_sum);
+    expect_cover("unused_window", unused_windows);
     expect_cover("same_warp", full_same_warps);
     expect_cover("all_parked", full_parked_warps);
     expect_cover("fetch", fetch_sum);
