@@ -52,6 +52,9 @@ class txd_acct;
   static longint unsigned first_wait_sum;
   static longint unsigned fetches;
   static longint unsigned fetch_sum;
+  static longint unsigned port_cycles;
+  static longint unsigned port_offered;
+  static longint unsigned port_taken;
 
   // Threads held and ready per lane
   static longint unsigned resident_sum[NUM_CLUSTERS][NUM_LANES];
@@ -126,6 +129,9 @@ class txd_acct;
     first_wait_sum = 0;
     fetches = 0;
     fetch_sum = 0;
+    port_cycles = 0;
+    port_offered = 0;
+    port_taken = 0;
     mshr_sum = 0;
     mshr_unsent_sum = 0;
     mshr_full_cycles = 0;
@@ -423,6 +429,9 @@ class txd_acct;
                       window_in_slot, window_late, window_waits, per(window_wait_sum, window_waits)));
     tb_note($sformatf("  first windows: %0d waited %.1f cycles on average; window fetches: %0d, %.1f cycles from the port taking the request to the landing",
                       first_waits, per(first_wait_sum, first_waits), fetches, per(fetch_sum, fetches)));
+    tb_note($sformatf("  window ports at the payload buffer: a request offered in %.1f%% of port cycles, taken in %.1f%%, %.2f cycles offered per request taken",
+                      100.0 * per(port_offered, port_cycles), 100.0 * per(port_taken, port_cycles),
+                      per(port_offered, port_taken)));
 
     // Spread of the lanes
     foreach (resident_sum[c, l]) begin
