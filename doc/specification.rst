@@ -129,16 +129,20 @@ Threads
 
 A thread is one (flow, group) pair scanning one segment. Its 64-bit state vector holds the 24-bit DFA state, the 16-bit segment offset, the 4-bit group ID, the 2-bit group index within the flow, the version slot and the rescan and error flags. The rest of what a thread needs (context slot, segment descriptor, length, pages, table base) is written into a per-lane thread table when the thread is created.
 
-Threads are bound to a lane for life. Each lane owns 32 thread entries, and each entry is free, ready, active, parked, refilling or ending. A ready entry sits in the lane's ready FIFO. An active entry belongs to a warp slot. A parked entry waits on an MSHR. A refilling entry waits for its next window of bytes. An ending entry has finished and waits until the match unit has released its reserved pool entry, after which the entry is free and its credit returns to the flow context manager.
+Threads are bound to a lane for life. Each lane owns 32 thread entries, and each entry is free, ready, active, parked, refilling or ending. A ready entry sits in the lane's ready FIFO. An active entry belongs to a warp slot. A parked entry waits on an MSHR. A refilling entry has stepped to the end of its window and waits for the next one. An ending entry has finished and waits until the match unit has released its reserved pool entry, after which the entry is free and its credit returns to the flow context manager.
 
-Every thread entry keeps its own 16-byte window, the next bytes of its segment from its offset, with the count of bytes left and the numbers of its current and next payload pages. A window is fetched only when it is used up, so a thread that leaves a warp keeps its unused bytes. A window fetch returns the link of the next page as well, so the page after next is known one stage ahead of the fetch that enters it.
+Every thread entry keeps two 16-byte windows of its segment, the one it steps in and the next one, with the offset and the numbers of the current and next payload pages of its next fetch. Window *k* of a thread lands in bank *k* mod 2, so the bank a step reads is the bit above the window position in the thread's step count, and no per-entry bank pointer is needed. A window fetch returns the link of the next page as well, so the page after next is known one stage ahead of the fetch that enters it.
+
+The next window is prefetched. The first step that a thread issues in a window asks for the next one when the segment has bytes past the current window, and the lane queue keeps for each entry whether its next window is not asked for, wanted, in flight or landed. A step at the last byte of a window that finds the next window landed at its issue is not flagged as a window end, so the thread stays in its slot and steps into the other bank. The lane queue notes the crossing at that issue and completes it at the write-back that takes the step, which frees the entry to ask for the window after. A thread whose next window is not in at the issue leaves its slot at the write-back as before. If the window has landed by then, the thread goes straight back to the ready FIFO, and otherwise it waits as a refilling entry and enters the FIFO when its window lands.
+
+Each lane holds one fetch candidate in a register, picked in rotation among the entries that want a window, waiting or not. Waiting threads are not put first: with the window ports near their limit that starves the prefetches, and most threads then wait at the end of every window. A thread that ends on an error may leave one prefetched window unused, and its entry is not freed while that window is on its way or held as the lane's candidate. On the lookaside top a window that finishes a page is fetched only when its thread waits for it, because the page report of a prefetch could otherwise reach the free unit after the end report of a thread that stopped early.
 
 Warp slots
 ----------
 
-A warp slot holds at most one thread per lane. It is formed by popping the head of every lane's ready FIFO, which moves no data because the state vector and window stay in the lane. The slot then issues until it is switched out. A lane leaves the warp when its thread loses a bank conflict, misses, finishes or uses up its window. A slot is switched out at the write-back of a step when no lane stays, when that step was its 16th issue since it was formed, or when fewer lanes stay than the threshold in WARP_CTRL while another slot waits to issue. A thin slot with no other slot waiting issues again instead, because switching it out would leave the issue cycle empty. Losers leave on most issues, so the default threshold is high and slots re-form often, which keeps warps close to 32 lanes.
+A warp slot holds at most one thread per lane. It is formed by popping the head of every lane's ready FIFO, which moves no data because the state vector and window stay in the lane. The slot then issues until it is switched out. A lane leaves the warp when its thread loses a bank conflict, misses, finishes or uses up its window before the next one has landed. A slot is switched out at the write-back of a step when no lane stays, when that step was its 16th issue since it was formed, or when fewer lanes stay than the threshold in WARP_CTRL while another slot waits to issue. A thin slot with no other slot waiting issues again instead, because switching it out would leave the issue cycle empty. Losers leave on most issues, so the default threshold is high and slots re-form often, which keeps warps close to 32 lanes.
 
-A thread that becomes ready (new, woken by a fill, with its window arrived, or after losing a bank) always enters the tail of its lane's ready FIFO. A thread is therefore in exactly one place: its ready FIFO, a slot's join entry, or a slot. Formation and steering both take FIFO heads, so both serve a lane's ready threads in order.
+A thread that becomes ready (new, woken by a fill, with its window arrived, at a window end that found the next window landed, or after losing a bank) always enters the tail of its lane's ready FIFO. A thread is therefore in exactly one place: its ready FIFO, a slot's join entry, or a slot. Formation and steering both take FIFO heads, so both serve a lane's ready threads in order.
 
 Each lane's ready FIFO holds entry numbers and has 32 slots, one per thread entry, so it never overflows. Up to five threads of a lane can become ready in one cycle, and all of them enter the tail in that cycle in this order: a loser or another write-back to ready, a thread of a switched-out slot that was not folded, a thread woken by a fill, a thread whose window arrived, and a held thread that the lane releases. The head entry, its valid flag and a flag telling whether another thread waits behind it are registered. A thread that enters an empty FIFO is therefore at the head in the next cycle whatever its source, and a pop only selects between two prepared next heads.
 
@@ -184,7 +188,7 @@ The same holds at the pipeline's input. Each lane's operand collector sends the 
 
 Class lookup does not depend on the state, so each lane chooses the byte from its window and reads the class RAM row of that byte in S0, and the group's six bits are selected from the row in S1. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one 96-bit row per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
 
-Each lane keeps its 32 thread entries in register-file macros with one read and one write port. The window, the fields written at creation, the table fields and two banks of step fields are all read at the pick, by one address, and each has a single writer. A hit and a wake can write two different entries of one lane in the same cycle, so the step fields have a bank for each, and two bits per entry name the bank that holds the newer word. A lane picked again in its own write-back cycle reads its entry before that write lands, so S0 takes the write-back word from a register instead. Two arrays stay in flops. The page numbers and fetch offset of each entry are read for the fetch candidate and rewritten when a window lands, in one cycle. The operands kept for a parked step's wake are read as its waiter enters the wake register and used in the next cycle, where a macro's clock-to-output time would leave too little of that cycle.
+Each lane keeps its 32 thread entries in register-file macros with one read and one write port. The two window banks, the fields written at creation, the table fields and two banks of step fields are all read at the pick, by one address, and each has a single writer. A window may land while its thread is picked, because it lands in the bank that the thread does not read. A hit and a wake can write two different entries of one lane in the same cycle, so the step fields have a bank for each, and two bits per entry name the bank that holds the newer word. A lane picked again in its own write-back cycle reads its entry before that write lands, so S0 takes the write-back word from a register instead. Two arrays stay in flops. The page numbers, fetch offset and landing bank of each entry are read for the fetch candidate and rewritten when a window lands, in one cycle. The operands kept for a parked step's wake are read as its waiter enters the wake register and used in the next cycle, where a macro's clock-to-output time would leave too little of that cycle.
 
 The host aligns every transition table to its padded size, so the entry address is ``base | state << (row_shift + 2) | class << 2`` and needs no adder. The L1 bank is a six-bit XOR fold of the line address. The fold is linear and the three fields occupy disjoint bits, so the hash of the base is computed once when the group descriptor is written and the address stage only folds the state and class parts. This leaves the arbitration stage with the 32-input arbiter and the winner select.
 
