@@ -186,11 +186,12 @@ module txd_cluster
   logic      [   WIN_PORTS-1:0] win_req_ready;
   logic      [   WIN_PORTS-1:0] win_resp_valid;
 
-  hot_desc_t                    hot_desc_r        [NUM_VSLOTS] [NUM_GROUPS];
+  hot_desc_t                    hot_desc          [NUM_VSLOTS] [NUM_GROUPS];
   logic      [   NUM_LANES-1:0] hot_req_valid;
   class_t                       hot_req_bank      [ NUM_LANES];
   hot_addr_t                    hot_req_addr      [ NUM_LANES];
   logic      [   NUM_LANES-1:0] hot_served;
+  logic      [   NUM_LANES-1:0] hot_served_nxt;
   logic      [   NUM_LANES-1:0] holds_thread;
   logic      [   NUM_LANES-1:0] hot_served_s4_r;
   logic      [   NUM_LANES-1:0] hot_served_r;
@@ -378,26 +379,19 @@ module txd_cluster
       .o_fold            (fold)
   );
 
-  // Copy the hot states and keys of every group
-  // The copy is one cycle behind the registers, which change only while their slot is free.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < NUM_VSLOTS; s++) begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          hot_desc_r[s][g] <= '0;
-        end
-      end
-    end else begin
-      for (int s = 0; s < NUM_VSLOTS; s++) begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          hot_desc_r[s][g].state[0] <= i_group_desc[s][g].start_state;
-          hot_desc_r[s][g].valid[0] <= 1'b1;
-          hot_desc_r[s][g].key[0]   <= i_group_desc[s][g].hot_key[0];
-          for (int r = 1; r < HOT_ROWS; r++) begin
-            hot_desc_r[s][g].state[r] <= i_group_desc[s][g].hot_state[r];
-            hot_desc_r[s][g].valid[r] <= i_group_desc[s][g].hot_valid[r];
-            hot_desc_r[s][g].key[r]   <= i_group_desc[s][g].hot_key[r];
-          end
+  // Gather the hot states and keys of every group
+  // The transition pipeline registers them on its own side, one cycle behind
+  // the descriptors, which change only while their slot is free.
+  always_comb begin
+    for (int s = 0; s < NUM_VSLOTS; s++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        hot_desc[s][g].state[0] = i_group_desc[s][g].start_state;
+        hot_desc[s][g].valid[0] = 1'b1;
+        hot_desc[s][g].key[0]   = i_group_desc[s][g].hot_key[0];
+        for (int r = 1; r < HOT_ROWS; r++) begin
+          hot_desc[s][g].state[r] = i_group_desc[s][g].hot_state[r];
+          hot_desc[s][g].valid[r] = i_group_desc[s][g].hot_valid[r];
+          hot_desc[s][g].key[r]   = i_group_desc[s][g].hot_key[r];
         end
       end
     end
@@ -405,15 +399,16 @@ module txd_cluster
 
   // Hot-row table
   txd_hot_table u_hot (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (hot_req_valid),
-      .i_bank    (hot_req_bank),
-      .i_addr    (hot_req_addr),
-      .o_served  (hot_served),
-      .o_word    (hot_word),
-      .i_wr_valid(i_hot_wr_valid),
-      .i_wr      (i_hot_wr)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (hot_req_valid),
+      .i_bank      (hot_req_bank),
+      .i_addr      (hot_req_addr),
+      .o_served    (hot_served),
+      .o_served_nxt(hot_served_nxt),
+      .o_word      (hot_word),
+      .i_wr_valid  (i_hot_wr_valid),
+      .i_wr        (i_hot_wr)
   );
 
   // Transition pipeline, L1 and miss handling
@@ -425,11 +420,11 @@ module txd_cluster
       .i_s0_valid       (s0_valid),
       .i_s0_issue       (s0_issue),
       .i_issue_cls      (issue_cls),
-      .i_hot_desc       (hot_desc_r),
+      .i_hot_desc       (hot_desc),
       .o_hot_valid      (hot_req_valid),
       .o_hot_bank       (hot_req_bank),
       .o_hot_addr       (hot_req_addr),
-      .i_hot_served     (hot_served),
+      .i_hot_served     (hot_served_nxt),
       .i_hot_word       (hot_word),
       .o_result_valid   (s4_result_valid),
       .o_result         (s4_result),

@@ -11,6 +11,7 @@ module txd_hot_arb
     output logic      [HOT_BANKS-1:0] o_bank_valid,
     output hot_addr_t                 o_bank_addr  [HOT_BANKS],
     output logic      [NUM_LANES-1:0] o_lane_served,
+    output logic      [NUM_LANES-1:0] o_lane_served_nxt,
     output class_t                    o_lane_bank  [NUM_LANES]
 );
 
@@ -106,9 +107,10 @@ module txd_hot_arb
     end
   end
 
-  assign o_bank_valid  = bank_valid_r;
-  assign o_lane_served = lane_served_r;
-  assign o_lane_bank   = lane_bank_r;
+  assign o_bank_valid      = bank_valid_r;
+  assign o_lane_served     = lane_served_r;
+  assign o_lane_served_nxt = served;
+  assign o_lane_bank       = lane_bank_r;
 
 `ifndef SYNTHESIS
   hot_addr_t bank_addr[HOT_BANKS];

@@ -9,6 +9,7 @@ module txd_hot_table
     input  class_t                    i_bank    [NUM_LANES],
     input  hot_addr_t                 i_addr    [NUM_LANES],
     output logic      [NUM_LANES-1:0] o_served,
+    output logic      [NUM_LANES-1:0] o_served_nxt,
     output word_t                     o_word    [NUM_LANES],
     input  logic                      i_wr_valid,
     input  hot_wr_t                   i_wr
@@ -19,6 +20,7 @@ module txd_hot_table
   logic      [HOT_BANKS-1:0] s3_bank_valid;
   hot_addr_t                 s3_bank_addr  [HOT_BANKS];
   logic      [NUM_LANES-1:0] s3_served;
+  logic      [NUM_LANES-1:0] s2_served;
   class_t                    s3_lane_bank  [NUM_LANES];
   class_t                    s4_lane_bank_r[NUM_LANES];
   word_t                     bank_word     [HOT_BANKS];
@@ -28,15 +30,16 @@ module txd_hot_table
 
   // Arbitration
   txd_hot_arb u_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (i_valid),
-      .i_bank       (i_bank),
-      .i_addr       (i_addr),
-      .o_bank_valid (s3_bank_valid),
-      .o_bank_addr  (s3_bank_addr),
-      .o_lane_served(s3_served),
-      .o_lane_bank  (s3_lane_bank)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_valid          (i_valid),
+      .i_bank           (i_bank),
+      .i_addr           (i_addr),
+      .o_bank_valid     (s3_bank_valid),
+      .o_bank_addr      (s3_bank_addr),
+      .o_lane_served    (s3_served),
+      .o_lane_served_nxt(s2_served),
+      .o_lane_bank      (s3_lane_bank)
   );
 
   // Register the broadcast row write
@@ -101,10 +104,12 @@ module txd_hot_table
     end
   end
 
-  // Send the served flags a stage early
-  // They fan out to all 32 lanes of the transition pipeline, which registers
-  // them on its own side of the border for the response stage.
-  assign o_served = s3_served;
+  // Send the served flags twice
+  // The transition pipeline takes them unregistered from the arbiter and
+  // holds its own copy, so that no flop of this side drives its border. The
+  // registered flags stay here for the hit count.
+  assign o_served     = s3_served;
+  assign o_served_nxt = s2_served;
 
 `ifndef SYNTHESIS
   a_part_range :

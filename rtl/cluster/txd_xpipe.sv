@@ -44,6 +44,7 @@ module txd_xpipe
   localparam int STAT_W = 8;
 
   // Issue stage
+  hot_desc_t                      hot_desc_r      [NUM_VSLOTS] [NUM_GROUPS];
   logic          [ NUM_LANES-1:0] s1_valid_r;
   issue_t                         s1_issue_r      [NUM_LANES];
   issue_t                         s1_issue        [NUM_LANES];
@@ -69,6 +70,7 @@ module txd_xpipe
   logic          [ NUM_LANES-1:0] s3_hot_r;
   logic          [ NUM_LANES-1:0] s3_class_err_r;
   logic          [ NUM_LANES-1:0] s3_served;
+  logic          [ NUM_LANES-1:0] s3_hot_served_r;
   entry_t                         s3_entry        [NUM_LANES];
   bank_hash_t                     s3_bank         [NUM_LANES];
 
@@ -137,13 +139,29 @@ module txd_xpipe
     end
   end
 
+  // Copy the hot states and keys of every group
+  // The copy is one cycle behind the descriptors, which change only while
+  // their slot is free. It sits here, beside the lanes that read it, so
+  // that only the descriptor wires cross the border.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_VSLOTS; s++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          hot_desc_r[s][g] <= '0;
+        end
+      end
+    end else begin
+      hot_desc_r <= i_hot_desc;
+    end
+  end
+
   // Address generation
   txd_xpipe_addr u_addr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_issue_valid(s1_valid_r),
       .i_issue      (s1_issue),
-      .i_hot_desc   (i_hot_desc),
+      .i_hot_desc   (hot_desc_r),
       .o_valid      (s2_valid),
       .o_entry      (s2_entry),
       .o_line       (s2_line),
@@ -213,8 +231,8 @@ module txd_xpipe
   );
 
   // Carry lane records through arbitration and into the response stage
-  // The hot-row table sends its served flags in S3, so they are registered
-  // here and reach the outcome logic from flops.
+  // The hot-row arbiter sends its served flags unregistered in S2, and this
+  // side holds them for S3 and S4.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_valid        <= '0;
@@ -232,9 +250,16 @@ module txd_xpipe
       s4_valid_r      <= s3_valid;
       s4_served_r     <= s3_served;
       s4_hot_r        <= s3_hot_r;
-      s4_hot_served_r <= i_hot_served;
+      s4_hot_served_r <= s3_hot_served_r;
       s4_class_err_r  <= s3_class_err_r;
     end
+  end
+
+  // Take the served flags without a reset gate, which would sit on a border
+  // path that synthesis leaves almost no time. A served flag is read only
+  // beside the hot flag of its stage, which is reset.
+  always_ff @(posedge i_clk) begin
+    s3_hot_served_r <= i_hot_served;
   end
 
   always_ff @(posedge i_clk) begin
@@ -377,7 +402,7 @@ module txd_xpipe
     else $error("txd_xpipe: lane %0d step not on exactly one path", l);
 
     a_hot_served_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hot_served[l] |-> s3_hot_r[l])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hot_served[l] |-> s2_hot[l])
     else $error("txd_xpipe: lane %0d served by the hot-row table without asking", l);
 
     a_hot_never_parks :
