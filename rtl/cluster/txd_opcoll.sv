@@ -106,7 +106,7 @@ module txd_opcoll
   logic                       issue_window_last_r;
   logic    [STATE_BITS_W-1:0] issue_state_bits_r;
   logic    [ CLASS_ROW_W-1:0] class_row           [NUM_VSLOTS];
-  logic    [ CLASS_ROW_W-1:0] issue_class_row;
+  logic    [  NUM_VSLOTS-1:0] issue_cls_pick_r    [NUM_GROUPS];
   logic    [  NUM_VSLOTS-1:0] class_re;
   logic    [  NUM_VSLOTS-1:0] class_we;
 
@@ -284,6 +284,11 @@ module txd_opcoll
       issue_last_byte_r   <= (s0_offset + 1'b1) == s0_thread.len;
       issue_window_last_r <= s0_pos == POS_W'(WINDOW_BYTES - 1);
       issue_state_bits_r  <= s0_thread.state_bits;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int v = 0; v < NUM_VSLOTS; v++) begin
+          issue_cls_pick_r[g][v] <= (s0_svec.group == group_t'(g)) && (s0_svec.slot == 1'(v));
+        end
+      end
     end
   end
 
@@ -303,8 +308,17 @@ module txd_opcoll
   assign o_s0_valid          = s0_issue;
 
   // Select the group's class
-  assign issue_class_row     = class_row[issue_svec_r.slot];
-  assign o_issue_cls         = issue_class_row[CLASS_W*issue_svec_r.group+:CLASS_W];
+  // The slot and group are decoded into one flag each in S0, so the late
+  // class RAM output passes an AND-OR rather than a tree of multiplexers on
+  // its way to the pipeline.
+  always_comb begin
+    o_issue_cls = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int v = 0; v < NUM_VSLOTS; v++) begin
+        o_issue_cls |= class_row[v][CLASS_W*g+:CLASS_W] & {CLASS_W{issue_cls_pick_r[g][v]}};
+      end
+    end
+  end
 
   assign o_issue_valid       = issue_valid_r;
   assign o_issue_last_byte   = issue_last_byte_r;
