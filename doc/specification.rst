@@ -182,6 +182,30 @@ A wake crosses the border in the same way. In the cycle a waiter leaves its MSHR
 
 The same holds at the pipeline's input. Each lane's operand collector sends the entry, state, slot, group and table fields of its step from S0, and the transition pipeline registers them for S1 on its own side of the cluster. The long wire from a lane then runs from the macro outputs to a flop and has the whole cycle. Only the class, which the lane selects from its class RAM row in S1, crosses the border within the address stage.
 
+Synthesis builds the transition pipeline once for its four places and splits the period at each bit of its border, giving the side outside the pipeline about what it was first estimated to need. A flop outside that drives a pipeline input straight has no logic to speed up when the final estimate finds it later. The registers at the border therefore sit on the side of their loads where the stage allows it, so that the border is crossed before them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Sits in
+     - Why
+   * - Hot states and keys of every group (``hot_desc_r``)
+     - Transition pipeline, S1
+     - Loaded from the group descriptors one cycle behind them. Only the descriptor wires cross the border, and the register feeds the hot compare of every lane inside the pipeline.
+   * - Hot-row served flags (``s3_hot_served_r``)
+     - Transition pipeline, S3
+     - Loaded from the arbiter's unregistered flags, without a reset gate, because the S2 arbiter ends close to the border. The arbiter's own copy (``lane_served_r``) stays in the table for the hit count.
+   * - Wake register (``wake_r``)
+     - Each lane's write-back
+     - Loaded from the waiter that leaves its MSHR list, so the wake decode starts from a flop beside it.
+   * - Fill error flag (``wake_err_r``)
+     - Each lane's MSHR waiter list
+     - One copy per lane, held apart by a keep attribute, so that no flop drives the wakes of all lanes.
+   * - Class select (``issue_cls_pick_r``)
+     - Each operand collector, S1
+     - One flag per slot and group, loaded with the S1 issue registers, so the late class RAM output passes an AND-OR to the pipeline.
+
 Class lookup does not depend on the state, so each lane chooses the byte from its window and reads the class RAM row of that byte in S0, and the group's six bits are selected from the row in S1. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one 96-bit row per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
 
 Each lane keeps its 32 thread entries in register-file macros with one read and one write port. The window, the fields written at creation, the table fields and two banks of step fields are all read at the pick, by one address, and each has a single writer. A hit and a wake can write two different entries of one lane in the same cycle, so the step fields have a bank for each, and two bits per entry name the bank that holds the newer word. A lane picked again in its own write-back cycle reads its entry before that write lands, so S0 takes the write-back word from a register instead. Two arrays stay in flops. The page numbers and fetch offset of each entry are read for the fetch candidate and rewritten when a window lands, in one cycle. The operands kept for a parked step's wake are read as its waiter enters the wake register and used in the next cycle, where a macro's clock-to-output time would leave too little of that cycle.
@@ -197,7 +221,7 @@ Most bytes of mostly non-matching traffic step from a few states: a group's star
 
 The table is split into 64 banks of 64 words, each a 1R1W RAM built from two register-file macros. The word of (slot, group, row, class) is in bank ``class ^ key`` at address ``{slot, group, row}``, where the 6-bit key of each row comes from the group's HOT_KEY register. A row therefore puts every class in a different bank, and two rows put their dominant class into one bank only when the host gives them keys that do so. The reset keys (see the interface document) differ for every row of one slot.
 
-In S1 each lane looks up the hot states and keys of its step's (slot, group) in a registered copy of the group descriptors and compares its state with them. A step whose state equals a hot state of its group, and whose class is within the row, asks the hot-row table instead of the L1. In S2 each hot-row bank picks one winner by rotating priority, every lane that asks for the winner's word is served with it, and the other lanes on that bank lose and requeue exactly as L1 losers do. The winner's bank is read in S3 and the word reaches the lane in S4 through the response crossbar. Each lane's hot address drives the same-word compare of every lane, so the arbiter registers the winning lane's index and a copy of the lane addresses, and selects each bank's read address from them in S3. The served flags leave the table in S3, and the transition pipeline registers them for S4 on its own side. A hot-row step never misses and never takes an MSHR, so the loop stays six cycles. The hot compare and the key select sit in S1 next to the L1 bank hash, and S2 has only the arbiter and the same-word compare, as on the L1 path.
+In S1 each lane looks up the hot states and keys of its step's (slot, group) in a copy of the group descriptors, registered one cycle behind them inside the transition pipeline, and compares its state with them. A step whose state equals a hot state of its group, and whose class is within the row, asks the hot-row table instead of the L1. In S2 each hot-row bank picks one winner by rotating priority, every lane that asks for the winner's word is served with it, and the other lanes on that bank lose and requeue exactly as L1 losers do. The winner's bank is read in S3 and the word reaches the lane in S4 through the response crossbar. Each lane's hot address drives the same-word compare of every lane, so the arbiter registers the winning lane's index and a copy of the lane addresses, and selects each bank's read address from them in S3. The arbiter sends the served flags to the transition pipeline unregistered at the end of S2, and the pipeline registers them for S3 and S4 on its own side. The table keeps its own registered flags for the hit count. A hot-row step never misses and never takes an MSHR, so the loop stays six cycles. The hot compare and the key select sit in S1 next to the L1 bank hash, and S2 has only the arbiter and the same-word compare, as on the L1 path.
 
 The commit sequencer loads the rows of the slot being committed after its class maps. It reads the lines of each used row through the L2 (one line for a row of up to 16 entries, two or four for longer rows) and broadcasts each line to every cluster with its slot, group, row, part, key and word offset. Each bank takes at most one word of a line. A read error on one of these lines fails the COMMIT just as a class-map read error does. The rows of a retired slot stay in the table until the next COMMIT of that slot overwrites them. Steps of the other slot never read them, and no step of a slot runs while it is loaded.
 
