@@ -127,7 +127,14 @@ pnr: pnr-$(PNR_TOP)
 # unit as make pnr-txd_l2). A unit that misses fails its target, and the
 # others still run.
 PNR_UNITS ?= txd_axi_master txd_egress_inline txd_ctrl txd_ingress txd_l2 txd_payload_buf \
-  txd_match txd_opcoll txd_xpipe txd_fcm
+  txd_match txd_opcoll txd_xpipe txd_fcm txd_dma txd_egress_lookaside txd_page_free
+
+# The units of the lookaside top alone come from its build. The early page
+# free is only built there.
+PNR_FLIST_LOOKASIDE ?= syn/layout_lookaside.f
+PNR_FLIST_txd_dma ?= $(PNR_FLIST_LOOKASIDE)
+PNR_FLIST_txd_egress_lookaside ?= $(PNR_FLIST_LOOKASIDE)
+PNR_FLIST_txd_page_free ?= $(PNR_FLIST_LOOKASIDE)
 pnr-units:
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
 
@@ -168,7 +175,7 @@ pnr-synth-%:
 	@mkdir -p $(PNR)/$*/synth
 	$(if $(PNR_PARTS_$*),@$(MAKE) --no-print-directory pnr-join-$*,\
 	  @echo "pnr: synthesis of $*, log in $(PNR)/$*/synth.log")
-	$(if $(PNR_PARTS_$*),,$(call SYNTH_STAGED,$*,$(PNR_FLIST),$(PNR)/$*/synth,,$(PNR)/$*/stages))
+	$(if $(PNR_PARTS_$*),,$(call SYNTH_STAGED,$*,$(or $(PNR_FLIST_$*),$(PNR_FLIST)),$(PNR)/$*/synth,,$(PNR)/$*/stages))
 
 $(PNR)/parts/%/netlist.v: SYNTH_PARAMETERS = $(PNR_PARAMETERS_$*)
 $(PNR)/parts/%/netlist.v:
@@ -195,7 +202,7 @@ pnr-layout-%:
 	$(call LAYOUT,$*,$(PNR)/$*/synth/netlist.v,$(PNR)/$*/flow)
 
 pnr-equiv-%:
-	$(call EQUIV,$*,$(PNR_FLIST),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/equiv,$(wildcard $(PNR)/$*/stages))
+	$(call EQUIV,$*,$(or $(PNR_FLIST_$*),$(PNR_FLIST)),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/equiv,$(wildcard $(PNR)/$*/stages))
 
 pnr-report-%:
 	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow \

@@ -1,0 +1,2 @@
+-f syn/layout_sizes.f
+-f rtl/txd_lookaside.f
