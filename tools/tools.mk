@@ -79,13 +79,15 @@ SYNTH_SUMMARY = $(PYTHON) tools/synth_summary.py --top $(1) --reports $(2) --log
   --units '$(3)' --target '$(4)' -o $(5)
 
 # Layout by the stock OpenROAD flow, with the router's own program in place of
-# openroad. Unit $(1) from netlist $(2) into folder $(3), up to flow target $(4).
+# openroad. Unit $(1) from netlist $(2) into folder $(3), up to flow target $(4),
+# logged to $(5) (folder $(3).log by default), with the laid-out units of $(6)
+# placed as blocks.
 LAYOUT_EXE ?= /usr/local/bin/laypnr
 LAYOUT_TARGET ?= finish
 LAYOUT = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(LAYOUT_EXE) \
-  LAYOUT_UNIT=$(1) LAYOUT_NETLIST=$(abspath $(2)) WORK_HOME=$(abspath $(3)) $(or $(4),$(LAYOUT_TARGET)) \
-  > $(3).log 2>&1 || { tail -n 40 $(3).log; exit 1; }
+  LAYOUT_UNIT=$(1) LAYOUT_NETLIST=$(abspath $(2)) WORK_HOME=$(abspath $(3)) LAYOUT_BLOCKS='$(6)' \
+  $(or $(4),$(LAYOUT_TARGET)) > $(or $(5),$(3).log) 2>&1 || { tail -n 40 $(or $(5),$(3).log); exit 1; }
 
 # Equivalence of netlist $(3) of top $(1) with its RTL from file list $(2),
 # checked in folder $(4), with the synthesis stages of $(5) as hints.
