@@ -126,8 +126,9 @@ pnr: pnr-$(PNR_TOP)
 # The same for each unit of the reduced build alone (make pnr-units, or one
 # unit as make pnr-txd_l2). A unit that misses fails its target, and the
 # others still run.
-PNR_UNITS ?= txd_axi_master txd_egress_inline txd_ctrl txd_ingress txd_l2 txd_payload_buf \
-  txd_match txd_opcoll txd_xpipe txd_fcm txd_dma txd_egress_lookaside txd_page_free
+PNR_UNITS ?= txd_axi_master txd_egress_inline txd_ctrl txd_ingress txd_payload_buf txd_fcm \
+  txd_match txd_opcoll txd_xpipe txd_cluster txd_l2_bank txd_l2 txd_dma txd_egress_lookaside \
+  txd_page_free
 
 # The units of the lookaside top alone come from its build. The early page
 # free is only built there.
@@ -138,11 +139,30 @@ PNR_FLIST_txd_page_free ?= $(PNR_FLIST_LOOKASIDE)
 pnr-units:
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
 
+# A unit past the size of one layout is split along its own hierarchy. Its
+# blocks are laid out first as units of their own, and the unit is then
+# synthesized with them as black boxes and places them like macros, from
+# their abstracts (a LEF view and a timing model at each corner). The eight
+# operand collectors of the cluster share one block.
+PNR_BLOCKS_txd_cluster ?= txd_opcoll txd_xpipe
+PNR_BLOCKS_txd_l2 ?= txd_l2_bank
+PNR_ALL_BLOCKS = $(sort $(foreach u,$(PNR_UNITS),$(PNR_BLOCKS_$(u))))
+pnr_abstract = $(PNR)/$(1)/flow/results/asap7/$(1)/base/$(1).lef
+
 pnr-%:
+	@$(foreach b,$(PNR_BLOCKS_$*),test -f $(call pnr_abstract,$(b)) \
+	  || $(MAKE) --no-print-directory pnr-$(b) || test -f $(call pnr_abstract,$(b)) || exit 1;)
 	@$(MAKE) --no-print-directory pnr-synth-$*
 	@$(MAKE) --no-print-directory pnr-layout-$*
+	$(if $(filter $*,$(PNR_ALL_BLOCKS)),@$(MAKE) --no-print-directory pnr-abstract-$*)
 	@$(MAKE) --no-print-directory pnr-equiv-$*
 	@$(MAKE) --no-print-directory pnr-report-$*
+
+# Write the abstract of a block from its routed layout, whether or not the
+# block meets its own checks, so that its parent shows its own figures
+pnr-abstract-%:
+	@echo "pnr: abstract of $*, log in $(PNR)/$*/abstract.log"
+	$(call LAYOUT,$*,$(PNR)/$*/synth/netlist.v,$(PNR)/$*/flow,do-generate_abstract,$(PNR)/$*/abstract.log)
 
 # Synthesis for layout at low effort, which takes a third less time. The
 # layout times every path itself, so the border timing of kept units is left
@@ -171,11 +191,13 @@ PNR_SYNTH_J ?= 1
 PNR_BOXES_txd_l2 ?= txd_l2_bank
 PNR_PARAMETERS_txd_l2_bank ?= PORT_W=2
 
+pnr-synth-% pnr-equiv-%: SYNTH_PARAMETERS = $(PNR_PARAMETERS_$*)
 pnr-synth-%:
 	@mkdir -p $(PNR)/$*/synth
 	$(if $(PNR_PARTS_$*),@$(MAKE) --no-print-directory pnr-join-$*,\
 	  @echo "pnr: synthesis of $*, log in $(PNR)/$*/synth.log")
-	$(if $(PNR_PARTS_$*),,$(call SYNTH_STAGED,$*,$(or $(PNR_FLIST_$*),$(PNR_FLIST)),$(PNR)/$*/synth,,$(PNR)/$*/stages))
+	$(if $(PNR_PARTS_$*),,$(call SYNTH_STAGED_BOXED,$*,$(or $(PNR_FLIST_$*),$(PNR_FLIST)),$(PNR)/$*/synth,,$(PNR)/$*/stages,$(PNR_BLOCKS_$*)))
+	$(if $(PNR_BLOCKS_$*),$(PNR_DROP_PARAMETERS) -i $(PNR)/$*/synth/netlist.v)
 
 $(PNR)/parts/%/netlist.v: SYNTH_PARAMETERS = $(PNR_PARAMETERS_$*)
 $(PNR)/parts/%/netlist.v:
@@ -199,10 +221,10 @@ pnr-join-%:
 
 pnr-layout-%:
 	@echo "pnr: layout of $*, log in $(PNR)/$*/flow.log"
-	$(call LAYOUT,$*,$(PNR)/$*/synth/netlist.v,$(PNR)/$*/flow)
+	$(call LAYOUT,$*,$(PNR)/$*/synth/netlist.v,$(PNR)/$*/flow,,,$(PNR_BLOCKS_$*))
 
 pnr-equiv-%:
-	$(call EQUIV,$*,$(or $(PNR_FLIST_$*),$(PNR_FLIST)),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/equiv,$(wildcard $(PNR)/$*/stages))
+	$(call EQUIV_BOXED,$*,$(or $(PNR_FLIST_$*),$(PNR_FLIST)),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/equiv,$(wildcard $(PNR)/$*/stages),$(PNR_BLOCKS_$*))
 
 pnr-report-%:
 	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow \

@@ -20,8 +20,22 @@ export MACRO_PLACE_HALO = 2 2
 # Slow and fast corners. The macros have one view, used at both.
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(LAYOUT_BLOCK_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(LAYOUT_BLOCK_LIBS_BC)
+
+# Units laid out before their parent, which places them as blocks from their
+# abstracts (the Makefile gives LAYOUT_BLOCKS). A block is laid out beside
+# its parent, in a folder of its own. Each block has a timing model per
+# corner, so they stay out of ADDITIONAL_LIBS.
+LAYOUT_BLOCKS ?=
+LAYOUT_BLOCK_HOME ?= $(abspath $(WORK_HOME)/../..)
+layout_block_results = $(LAYOUT_BLOCK_HOME)/$(1)/flow/results/$(PLATFORM)/$(1)/base
+LAYOUT_BLOCK_LIBS_WC = $(foreach b,$(LAYOUT_BLOCKS),$(call layout_block_results,$(b))/$(b)_WC.lib)
+LAYOUT_BLOCK_LIBS_BC = $(foreach b,$(LAYOUT_BLOCKS),$(call layout_block_results,$(b))/$(b)_BC.lib)
+ifneq ($(LAYOUT_BLOCKS),)
+export ADDITIONAL_LEFS += $(foreach b,$(LAYOUT_BLOCKS),$(call layout_block_results,$(b))/$(b).lef)
+export ADDITIONAL_GDS = $(foreach b,$(LAYOUT_BLOCKS),$(call layout_block_results,$(b))/6_final.gds)
+endif
 
 # The whole top is lightened to fit the memory of one machine. LAYOUT_LIGHT=1
 # gives a unit the same settings.
@@ -65,7 +79,12 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Repair hold with a margin of 10 ps
 export HOLD_SLACK_MARGIN ?= 10
-export SETUP_SLACK_MARGIN ?= 0
+export SETUP_SLACK_MARGIN ?= $(or $(LAYOUT_SETUP_MARGIN_$(LAYOUT_UNIT)),0)
+
+# Repair setup of the match unit to 50 ps above zero. Its long paths from
+# the L2 response lose some 15 ps between the global route estimate and the
+# routed wires.
+LAYOUT_SETUP_MARGIN_txd_match = 50
 
 # Per-corner slacks and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/layout_checks.tcl

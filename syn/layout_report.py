@@ -76,7 +76,7 @@ STAGES = (("1", "netlist import"), ("2", "floorplan"), ("3", "placement"), ("4",
 
 def stage_usage(log_dir):
     """Run time in seconds and peak memory in MB of each stage of the flow."""
-    logs = sorted(log_dir.glob("*.log"))
+    logs = sorted(log_dir.glob("[0-9]_*.log"))
     if not logs:
         raise ReportError(f"no logs in {log_dir}")
     usage = {}
