@@ -23,7 +23,7 @@ COVERAGE_KEEP ?=
 BUILD := build
 
 .PHONY: ci ci-tests lint test elab model formal formal-ci mutants mutants-ci coverage coverage-ci \
-  tools clean cases selftest synth pnr pnr-units pnr-macro-check gate gate-sim gate-equiv
+  tools clean cases selftest synth pnr pnr-units pnr-whole pnr-macro-check gate gate-sim gate-equiv
 
 # CI runs in three phases, because a simulator run takes about 1.3 cores and
 # every run slows down several times on an overloaded machine. The test cases
@@ -229,6 +229,17 @@ pnr-equiv-%:
 pnr-report-%:
 	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow \
 	  --synth $(if $(PNR_PARTS_$*),$(PNR)/glue/$* $(addprefix $(PNR)/parts/,$(PNR_PARTS_$*)),$(PNR)/$*/synth)
+
+# Lay out the whole reduced block once more with the remedies of its global
+# route (LAYOUT_ROUTABLE in syn/config.mk), from the joined netlist of make
+# pnr, into a folder of its own. It needs over 10 GB of memory.
+pnr-whole: export LAYOUT_ROUTABLE = 1
+pnr-whole:
+	@test -f $(PNR)/$(PNR_TOP)/synth/netlist.v || $(MAKE) --no-print-directory pnr-synth-$(PNR_TOP)
+	@mkdir -p $(PNR)/whole
+	@echo "pnr: layout of the whole block with the routing remedies, log in $(PNR)/whole/flow.log"
+	$(call LAYOUT,$(PNR_TOP),$(PNR)/$(PNR_TOP)/synth/netlist.v,$(PNR)/whole/flow)
+	$(PYTHON) syn/layout_report.py --unit $(PNR_TOP) --work $(PNR)/whole/flow
 
 # Lay out two macros of one kind between flops, to check that the router
 # reaches every pin: register files 128 x 64 (kind 0), 64 x 64 (1) and

@@ -33,6 +33,8 @@ layout_block_results = $(LAYOUT_BLOCK_HOME)/$(1)/flow/results/$(PLATFORM)/$(1)/b
 LAYOUT_BLOCK_LIBS_WC = $(foreach b,$(LAYOUT_BLOCKS),$(call layout_block_results,$(b))/$(b)_WC.lib)
 LAYOUT_BLOCK_LIBS_BC = $(foreach b,$(LAYOUT_BLOCKS),$(call layout_block_results,$(b))/$(b)_BC.lib)
 ifneq ($(LAYOUT_BLOCKS),)
+export LAYOUT_BLOCKS
+export MACRO_PLACEMENT_TCL = $(LAYOUT_ROOT)/syn/layout_blocks.tcl
 export ADDITIONAL_LEFS += $(foreach b,$(LAYOUT_BLOCKS),$(call layout_block_results,$(b))/$(b).lef)
 export ADDITIONAL_GDS = $(foreach b,$(LAYOUT_BLOCKS),$(call layout_block_results,$(b))/6_final.gds)
 endif
@@ -64,6 +66,19 @@ export ENABLE_DPO = 0
 # that a first whole layout runs through and shows its own timing
 export SKIP_CTS_REPAIR_TIMING = 1
 export SKIP_INCREMENTAL_REPAIR = 1
+endif
+
+# The whole top once more with the remedies that its global route named,
+# which the lightened run did not try: routability-driven global placement,
+# a lower utilization and placement density, wider macro halos, and timing
+# repair back in the clock tree and global route stages
+ifeq ($(LAYOUT_ROUTABLE),1)
+export GPL_ROUTABILITY_DRIVEN = 1
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+export MACRO_PLACE_HALO = 6 6
+export SKIP_CTS_REPAIR_TIMING = 0
+export SKIP_INCREMENTAL_REPAIR = 0
 endif
 
 # Floorplan and placement
