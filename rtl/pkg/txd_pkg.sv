@@ -516,6 +516,49 @@ package txd_pkg;
     return base | state_part | class_part;
   endfunction
 
+  // Table memory parity: kinds in the capture order
+  typedef enum logic [2:0] {
+    PAR_L1_DATA = 3'd0,
+    PAR_HOT_ROW = 3'd1,
+    PAR_CLASS   = 3'd2,
+    PAR_L2_TAG  = 3'd3,
+    PAR_L2_DATA = 3'd4
+  } par_kind_e;
+
+  localparam int PAR_KINDS = 5;
+  localparam int PAR_UNIT_W = 3;
+  localparam int PAR_LANE_W = 5;
+  localparam int PAR_INDEX_W = 16;
+  localparam int PAR_COUNT_W = 6;
+
+  // Word of a kind: the instance (cluster or L2 bank, lane) and the index
+  //   L1 data  unit = cluster, lane = 0,   index = {L1 bank, RAM word, entry}
+  //   hot row  unit = cluster, lane = 0,   index = {hot bank, row address}
+  //   class    unit = cluster, lane,       index = {slot, group, byte}
+  //   L2 tag   unit = L2 bank, lane = 0,   index = {set, way}
+  //   L2 data  unit = L2 bank, lane = 0,   index = {set, way, entry}
+  typedef struct packed {
+    par_kind_e               kind;
+    logic [PAR_UNIT_W-1:0]   unit;
+    logic [PAR_LANE_W-1:0]   lane;
+    logic [PAR_INDEX_W-1:0]  index;
+  } par_word_t;
+
+  // Injection request, broadcast by the control unit while armed
+  typedef struct packed {
+    logic      armed;
+    par_word_t word;
+  } par_inject_t;
+
+  // Errors of one kind and instance in one cycle: how many failing reads, and
+  // the first of them by lane, then index
+  typedef struct packed {
+    logic [PAR_COUNT_W-1:0] corrected;
+    logic [PAR_COUNT_W-1:0] uncorrected;
+    logic                   first_valid;
+    par_word_t              first;
+  } par_report_t;
+
   // Hot-row bank of a class
   // L2 bank of a line: an XOR fold of the line address
   function automatic logic [L2_BANK_W-1:0] l2_bank_of(input line_addr_t line);
