@@ -559,6 +559,17 @@ package txd_pkg;
     par_word_t              first;
   } par_report_t;
 
+  // Reload of a hot row or a class entry that failed its parity check
+  typedef struct packed {
+    logic                  is_class;
+    logic                  slot;
+    group_t                group;
+    hot_row_t              row;
+    cluster_t              cluster;
+    lane_t                 lane;
+    logic [7:0]            byte_value;
+  } par_reload_t;
+
   // Hot-row bank of a class
   // L2 bank of a line: an XOR fold of the line address
   function automatic logic [L2_BANK_W-1:0] l2_bank_of(input line_addr_t line);
