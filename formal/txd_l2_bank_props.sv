@@ -32,7 +32,12 @@ module txd_l2_bank_props
     input logic                        s2_hit,
     input logic                        s3_valid,
     input logic         [         1:0] s3_kind,
+    input logic                        s3_replay,
     input logic                        s3_hit,
+    input logic         [ L2_WAYS-1:0] way_hit,
+    input logic                        fill_guard,
+    input logic                        park_push,
+    input logic                        data_err,
     input logic         [L2_MSHRS-1:0] mshr_busy,
     input logic                        mshr_alloc,
     input logic         [  MSHR_W-1:0] mshr_free_idx,
@@ -110,12 +115,15 @@ module txd_l2_bank_props
   end
 
   // Count the requests the bank holds in its stages, waiter lists and replay
-  // queue. A replayed head in flight stays in the queue until it leaves
-  // stage 2, so it is counted there.
+  // queue. A replayed head in flight stays in the queue until it merges or
+  // allocates in stage 2, or its hit passes the parity check in stage 3, so
+  // it is counted there. A miss parked in stage 2 and a failing hit enter
+  // the queue from stage 3.
   always_comb begin
     held_now = COUNT_W'(s1_valid && ((s1_kind == OP_LOOKUP && !s1_replay) || s1_kind == OP_ANSWER))
         + COUNT_W'(s2_valid && (s2_kind == OP_ANSWER || (s2_kind == OP_LOOKUP && !s2_replay)))
-        + COUNT_W'(s3_valid && (s3_kind == OP_ANSWER || (s3_kind == OP_LOOKUP && s3_hit)))
+        + COUNT_W'(s3_valid && (s3_kind == OP_ANSWER || park_push
+        || (s3_kind == OP_LOOKUP && s3_hit && !s3_replay)))
         + COUNT_W'(replay_count);
     for (int k = 0; k < WAITERS; k++) begin
       held_now += COUNT_W'(!waiter_free[k]);
@@ -174,6 +182,8 @@ module txd_l2_bank_props
   logic owner_ok;
   logic fill_ok;
   logic fill_done;
+  logic way_ok;
+  logic head_ok;
 
   always_comb begin
     env_req_ok = !req_take || !asked_r[req_key];
@@ -194,6 +204,9 @@ module txd_l2_bank_props
         owner_ok = 1'b0;
       end
     end
+    way_ok = !(s1_valid && s1_kind == OP_LOOKUP) || (way_hit & (way_hit - 1'b1)) == '0;
+    head_ok = !(s2_valid && s2_kind == OP_LOOKUP && s2_replay && !s2_hit && !fill_guard)
+        || mshr_alloc || mshr_merge;
     fill_done = fill_answer_go && fill_cur == fill_tail;
     fill_ok = (!fill_answer_go || fill_sent_r < fill_owed_r)
         && (!fill_done || fill_sent_r + 1'b1 == fill_owed_r);
@@ -209,12 +222,16 @@ module txd_l2_bank_props
   logic replay_two;
   logic replay_alloc;
   logic guard_park;
+  logic convert;
+  logic convert_head;
 
   assign fill_many = fill_done && fill_owed_r > (WAITER_W + 1)'(1);
   assign replay_two = 32'(replay_count) >= 2;
   assign replay_alloc = mshr_alloc && s2_replay;
   assign guard_park = s2_valid && s2_kind == OP_LOOKUP && !s2_hit && fill_owner
       && !mshr_alloc && !mshr_merge && replay_count == '0;
+  assign convert = data_err && !s3_replay;
+  assign convert_head = data_err && s3_replay;
 
   // Hold reset in the first cycle
   logic init_r = 1'b1;
@@ -274,6 +291,10 @@ module txd_l2_bank_props
   assert property (@(posedge i_clk) !i_rst_n || fill_ok);
   a_answer_gap :
   assert property (@(posedge i_clk) !i_rst_n || 32'(quiet_r) < ANSWER_GAP);
+  a_line_one_way :
+  assert property (@(posedge i_clk) !i_rst_n || way_ok);
+  a_head_mshr :
+  assert property (@(posedge i_clk) !i_rst_n || head_ok);
 
   // Reachability
   c_fill_many :
@@ -284,6 +305,10 @@ module txd_l2_bank_props
   cover property (@(posedge i_clk) i_rst_n && replay_alloc);
   c_guard_park :
   cover property (@(posedge i_clk) i_rst_n && guard_park);
+  c_convert :
+  cover property (@(posedge i_clk) i_rst_n && convert);
+  c_convert_head :
+  cover property (@(posedge i_clk) i_rst_n && convert_head);
 
 `else
   // Concurrent properties
@@ -376,7 +401,12 @@ bind txd_l2_bank txd_l2_bank_props #(
     .s2_hit             (s2_r.hit),
     .s3_valid           (s3_r.valid),
     .s3_kind            (s3_r.kind),
+    .s3_replay          (s3_r.replay),
     .s3_hit             (s3_r.hit),
+    .way_hit            (way_hit),
+    .fill_guard         (fill_guard),
+    .park_push          (park_push_r),
+    .data_err           (data_err),
     .mshr_busy          (mshr_busy),
     .mshr_alloc         (mshr_alloc),
     .mshr_free_idx      (mshr_free_idx),

@@ -23,7 +23,11 @@ module txd_l2
     output logic                        o_sweep_done,
     output logic                        o_init_done,
     output logic         [L2_BANKS-1:0] o_stat_miss,
-    output logic         [L2_BANKS-1:0] o_stat_mshr_full
+    output logic         [L2_BANKS-1:0] o_stat_mshr_full,
+    input  par_inject_t                 i_par_inject,
+    output logic                        o_par_injected,
+    output par_report_t                 o_par_tag_report   [L2_BANKS],
+    output par_report_t                 o_par_data_report  [L2_BANKS]
 );
 
   localparam int PORT_W = $clog2(L2_PORTS);
@@ -52,6 +56,7 @@ module txd_l2
   port_idx_t bank_resp_port[L2_BANKS];
   logic [L2_BANKS-1:0] bank_init_done;
   logic [L2_BANKS-1:0] bank_sweep_done;
+  logic [L2_BANKS-1:0] bank_injected;
 
   // Response queues, one per bank and requester
   logic [L2_PORTS-1:0] resp_sel[L2_BANKS];
@@ -134,7 +139,8 @@ module txd_l2
     end
 
     txd_l2_bank #(
-        .PORT_W(PORT_W)
+        .PORT_W(PORT_W),
+        .BANK  (b)
     ) u_bank (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
@@ -157,7 +163,11 @@ module txd_l2
         .o_init_done        (bank_init_done[b]),
         .o_sweep_done       (bank_sweep_done[b]),
         .o_stat_miss        (o_stat_miss[b]),
-        .o_stat_mshr_full   (o_stat_mshr_full[b])
+        .o_stat_mshr_full   (o_stat_mshr_full[b]),
+        .i_par_inject       (i_par_inject),
+        .o_par_injected     (bank_injected[b]),
+        .o_par_tag_report   (o_par_tag_report[b]),
+        .o_par_data_report  (o_par_data_report[b])
     );
 
     // Queue each response by requester
@@ -252,8 +262,11 @@ module txd_l2
     end
   end
 
-  assign o_init_done  = init_done_r;
+  assign o_init_done = init_done_r;
   assign o_sweep_done = sweep_done_r;
+
+  // Only the named bank writes the injected word
+  assign o_par_injected = bank_injected != '0;
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < L2_PORTS; p++) begin : g_assert

@@ -5,7 +5,8 @@ module txd_l2_bank
 #(
     parameter int PORT_W = 3,
     parameter int WAITERS = 32,
-    parameter int RESP_DEPTH = 8
+    parameter int RESP_DEPTH = 8,
+    parameter int BANK = 0
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -28,7 +29,11 @@ module txd_l2_bank
     output logic                      o_init_done,
     output logic                      o_sweep_done,
     output logic                      o_stat_miss,
-    output logic                      o_stat_mshr_full
+    output logic                      o_stat_mshr_full,
+    input  par_inject_t               i_par_inject,
+    output logic                      o_par_injected,
+    output par_report_t               o_par_tag_report,
+    output par_report_t               o_par_data_report
 );
 
   localparam int SETS = L2_SETS;
@@ -50,6 +55,7 @@ module txd_l2_bank
   typedef logic [WAY_W-1:0] way_t;
   typedef logic [MSHR_W-1:0] mshr_idx_t;
   typedef logic [WAITER_W-1:0] waiter_idx_t;
+  typedef logic [WORD_SEL_W-1:0] entry_idx_t;
 
   typedef enum logic [1:0] {
     OP_LOOKUP  = 2'd0,
@@ -64,6 +70,18 @@ module txd_l2_bank
     logic slot;
     tag_t tag;
   } tag_entry_t;
+
+  // Tag RAM word: one even parity bit over the way's entry
+  typedef struct packed {
+    logic       parity;
+    tag_entry_t entry;
+  } tag_word_t;
+
+  // Data RAM word: one even parity bit per 32-bit entry of the line
+  typedef struct packed {
+    logic [LINE_WORDS-1:0] parity;
+    line_t                 line;
+  } data_word_t;
 
   typedef struct packed {
     logic              valid;
@@ -146,6 +164,8 @@ module txd_l2_bank
   logic walk_last;
 
   // Tag and data RAMs
+  tag_word_t tag_rdata_word[WAYS];
+  tag_word_t tag_wword[WAYS];
   tag_entry_t tag_rdata[WAYS];
   logic [WAYS-1:0] tag_en;
   logic tag_we;
@@ -159,10 +179,35 @@ module txd_l2_bank
   logic install_write;
   logic s3_cached_r;
   logic [WAYS-1:0] walk_keep;
+  data_word_t data_rdata_word;
+  data_word_t data_wword;
   line_t data_rdata;
   logic data_en;
   logic data_we;
   logic [SET_W+WAY_W-1:0] data_addr;
+
+  // Parity checks, way clears and injection
+  logic tag_read_s1;
+  logic [WAYS-1:0] tag_err;
+  logic data_read_s3;
+  logic [LINE_WORDS-1:0] entry_err;
+  logic data_err;
+  logic s2_hit_lookup;
+  logic walk_turn_next;
+  logic install_same_way;
+  set_t s2_set;
+  set_t s3_set;
+  logic clear_nxt;
+  logic clear_r;
+  set_t clear_set_r;
+  way_t clear_way_r;
+  logic inject_armed;
+  logic [WAYS-1:0] inject_tag;
+  logic [LINE_WORDS-1:0] inject_data;
+  par_report_t tag_report_nxt;
+  par_report_t tag_report_r;
+  par_report_t data_report_nxt;
+  par_report_t data_report_r;
 
   // MSHRs and waiters
   logic [MSHRS-1:0] mshr_busy;
@@ -193,6 +238,7 @@ module txd_l2_bank
   logic s2_miss;
   logic fill_guard;
   logic park;
+  logic park_push_r;
   logic replay_push;
   logic replay_pop;
   replay_t replay_in;
@@ -220,6 +266,7 @@ module txd_l2_bank
   waiter_idx_t fill_tail_r;
   logic [1:0] fill_flush_r;
   logic fill_take;
+  logic fill_read_want;
   logic fill_read_go;
   logic fill_answer_go;
   line_addr_t fill_line;
@@ -315,12 +362,21 @@ module txd_l2_bank
   assign resp_room = (32'(resp_q_level) + 32'(resp_pending)) < RESP_DEPTH;
 
   // Choose the stage 0 operation. The tag writes of an install and of the
-  // walk come from stage 2 and take the port, the walk and the fill's read
-  // come next, then fill answers, the replay head and new requests.
+  // walk come from stage 2 and take the port, and so does the clear of a way
+  // whose line failed its parity check, a cycle after stage 3. The walk and
+  // the fill's read come next, then fill answers, the replay head and new
+  // requests.
   assign install_write = s2_r.valid && s2_r.kind == OP_INSTALL;
-  assign fill_read_go = fill_state_r == FILL_READ && !phase_r;
-  assign port_taken = !init_done_r || install_write || walk_write || walk_read_go ||
-      fill_read_go || fill_state_r == FILL_GAP;
+  assign fill_read_want = fill_state_r == FILL_READ && !phase_r;
+  assign port_taken = !init_done_r || install_write || walk_write || clear_r || walk_read_go ||
+      fill_read_want || fill_state_r == FILL_GAP;
+
+  // Hold back the fill's tag read while a hit in stage 2 can still clear a
+  // way, because that clear would take the port in the cycle of the fill's
+  // write. The port stays taken meanwhile, so the hold lasts at most two
+  // turns of the phase.
+  assign s2_hit_lookup = s2_r.valid && s2_r.kind == OP_LOOKUP && s2_r.hit;
+  assign fill_read_go = fill_read_want && !s2_hit_lookup && !clear_r;
   assign fill_answer_go = fill_state_r == FILL_ANSWER && resp_room && !port_taken;
 
   // A replayed head allocates only while an MSHR is free. New lookups do not
@@ -403,42 +459,84 @@ module txd_l2_bank
     end else if (walk_write) begin
       tag_addr = set_of(s2_r.line);
       tag_en   = s2_r.clear & ~walk_keep;
+    end else if (clear_r) begin
+      tag_addr = clear_set_r;
+      for (int w = 0; w < WAYS; w++) begin
+        tag_en[w] = clear_way_r == way_t'(w);
+      end
     end else begin
       tag_we = 1'b0;
       tag_en = {WAYS{s0.valid && s0.kind != OP_ANSWER}};
     end
   end
 
+  // Store wrong parity in the next write of the word that an armed
+  // injection names
+  assign inject_armed = i_rst_n && i_par_inject.armed &&
+      i_par_inject.word.unit == PAR_UNIT_W'(BANK);
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      inject_tag[w] = inject_armed && i_par_inject.word.kind == PAR_L2_TAG && tag_we &&
+          tag_en[w] && i_par_inject.word.index == PAR_INDEX_W'({tag_addr, way_t'(w)});
+    end
+    for (int e = 0; e < LINE_WORDS; e++) begin
+      inject_data[e] = inject_armed && i_par_inject.word.kind == PAR_L2_DATA && data_en &&
+          data_we && i_par_inject.word.index == PAR_INDEX_W'({data_addr, entry_idx_t'(e)});
+    end
+  end
+
+  assign o_par_injected = inject_tag != '0 || inject_data != '0;
+
+  // Generate each way's parity from its own write data
   for (genvar w = 0; w < WAYS; w++) begin : g_tag
+    assign tag_wword[w] = '{parity: ^tag_wdata ^ inject_tag[w], entry: tag_wdata};
+
     txd_ram_1rw #(
-        .WIDTH($bits(tag_entry_t)),
+        .WIDTH($bits(tag_word_t)),
         .DEPTH(SETS)
     ) u_tag_ram (
         .i_clk  (i_clk),
         .i_en   (tag_en[w]),
         .i_we   (tag_we),
         .i_addr (tag_addr),
-        .i_wdata(tag_wdata),
-        .o_rdata(tag_rdata[w])
+        .i_wdata(tag_wword[w]),
+        .o_rdata(tag_rdata_word[w])
     );
+
+    assign tag_rdata[w] = tag_rdata_word[w].entry;
+  end
+
+  // Check tag parity beside the compare in stage 1. A way that fails is
+  // invalid for this read, and an install takes it as its victim first.
+  assign tag_read_s1 = s1_r.valid && s1_r.kind != OP_ANSWER;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      tag_err[w] = tag_read_s1 && ^tag_rdata_word[w];
+    end
   end
 
   // Compare tags in stage 1. A slot being swept never hits, because the
   // walk may not have reached the set yet.
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      way_used[w] = tag_rdata[w].valid;
-      way_hit[w] = tag_rdata[w].valid && tag_rdata[w].slot == s1_r.slot &&
+      way_used[w] = tag_rdata[w].valid && !tag_err[w];
+      way_hit[w] = way_used[w] && tag_rdata[w].slot == s1_r.slot &&
           tag_rdata[w].tag == tag_of(s1_r.line) && !slot_sweeping[s1_r.slot];
-      way_clear[w] = tag_rdata[w].valid && tag_rdata[w].slot == s1_r.slot;
+      way_clear[w] = (way_used[w] && tag_rdata[w].slot == s1_r.slot) || tag_err[w];
     end
   end
 
-  // Pick the victim way from the set just read, an empty one first
+  // Pick the victim way from the set just read: a failing one, then an
+  // empty one, then the next in rotation
   always_comb begin
     victim_way = victim_ptr_r;
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (!way_used[w]) victim_way = way_t'(w);
+    end
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (tag_err[w]) victim_way = way_t'(w);
     end
   end
 
@@ -462,17 +560,107 @@ module txd_l2_bank
   assign data_we = s2_r.kind == OP_INSTALL;
   assign data_addr = {set_of(s2_r.line), s2_r.way};
 
+  always_comb begin
+    data_wword.line = fill_data_r;
+    for (int e = 0; e < LINE_WORDS; e++) begin
+      data_wword.parity[e] = ^fill_data_r[e*WORD_W+:WORD_W] ^ inject_data[e];
+    end
+  end
+
   txd_ram_1rw #(
-      .WIDTH(LINE_W),
+      .WIDTH($bits(data_word_t)),
       .DEPTH(LINES)
   ) u_data_ram (
       .i_clk  (i_clk),
       .i_en   (data_en),
       .i_we   (data_we),
       .i_addr (data_addr),
-      .i_wdata(fill_data_r),
-      .o_rdata(data_rdata)
+      .i_wdata(data_wword),
+      .o_rdata(data_rdata_word)
   );
+
+  assign data_rdata   = data_rdata_word.line;
+
+  // Check the line a hit has read, in stage 3. A hit that fails sends no
+  // answer, goes back to the replay queue and has its way cleared.
+  assign data_read_s3 = s3_r.valid && s3_r.kind == OP_LOOKUP && s3_r.hit;
+
+  always_comb begin
+    for (int e = 0; e < LINE_WORDS; e++) begin
+      entry_err[e] = ^{data_rdata_word.parity[e], data_rdata_word.line[e*WORD_W+:WORD_W]};
+    end
+  end
+
+  assign data_err = data_read_s3 && entry_err != '0;
+
+  // Clear the failing way in the next cycle, unless this cycle's install
+  // writes it anew. The clear is dropped where it would meet a read or write
+  // of the sweep walk, whose cycles are fixed to keep the sweep's bound. Only
+  // a lookup issued before the walk began can meet it, and the way is then
+  // cleared when its line is hit again.
+  assign s2_set = set_of(s2_r.line);
+  assign s3_set = set_of(s3_r.line);
+  assign walk_turn_next = !phase_r && (walk_active_r || sweep_pend_r != '0);
+  assign install_same_way = install_write && fill_cache && s2_r.way == s3_r.way && s2_set == s3_set;
+  assign clear_nxt = data_err && !walk_turn_next && !install_same_way;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= clear_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clear_nxt) begin
+      clear_set_r <= s3_set;
+      clear_way_r <= s3_r.way;
+    end
+  end
+
+  // Report the failing reads of each RAM: every way of a tag read, and a
+  // data line once, with the lowest failing entry
+  always_comb begin
+    tag_report_nxt = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (tag_err[w]) begin
+        tag_report_nxt.first_valid = 1'b1;
+        tag_report_nxt.first.kind  = PAR_L2_TAG;
+        tag_report_nxt.first.unit  = PAR_UNIT_W'(BANK);
+        tag_report_nxt.first.index = PAR_INDEX_W'({set_of(s1_r.line), way_t'(w)});
+      end
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      tag_report_nxt.corrected += PAR_COUNT_W'(tag_err[w]);
+    end
+  end
+
+  always_comb begin
+    data_report_nxt = '0;
+    for (int e = LINE_WORDS - 1; e >= 0; e--) begin
+      if (data_read_s3 && entry_err[e]) begin
+        data_report_nxt.corrected   = PAR_COUNT_W'(1);
+        data_report_nxt.first_valid = 1'b1;
+        data_report_nxt.first.kind  = PAR_L2_DATA;
+        data_report_nxt.first.unit  = PAR_UNIT_W'(BANK);
+        data_report_nxt.first.index = PAR_INDEX_W'({s3_set, s3_r.way, entry_idx_t'(e)});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_report_r  <= '0;
+      data_report_r <= '0;
+    end else begin
+      tag_report_r  <= tag_report_nxt;
+      data_report_r <= data_report_nxt;
+    end
+  end
+
+  assign o_par_tag_report = tag_report_r;
+  assign o_par_data_report = data_report_r;
 
   // Search the MSHRs in stage 2
   assign fill_free = fill_state_r == FILL_WRITE;
@@ -523,12 +711,24 @@ module txd_l2_bank
       fill_state_r == FILL_WRITE) && s2_r.line == fill_line && s2_r.slot == fill_slot;
   assign mshr_merge = s2_miss && !fill_guard && mshr_any_hit && waiter_any_free;
   assign mshr_alloc = s2_miss && !fill_guard && !mshr_any_hit && mshr_any_free &&
-      waiter_any_free && (s2_r.replay || replay_count == '0);
+      waiter_any_free && (s2_r.replay || (replay_count == '0 && !park_push_r));
   assign park = s2_miss && !mshr_merge && !mshr_alloc;
-  assign replay_push = park && !s2_r.replay;
-  assign replay_pop = s2_r.valid && s2_r.kind == OP_LOOKUP && s2_r.replay && !park;
 
-  assign replay_in = '{line: s2_r.line, slot: s2_r.slot, port: s2_r.port, tag: s2_r.tag};
+  // Queue a parked miss, or a hit whose line failed its check, from stage 3.
+  // A replayed head leaves the queue once it merges or allocates, or once
+  // its hit has passed the check, so a head that fails keeps its place.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_push_r <= 1'b0;
+    end else begin
+      park_push_r <= park && !s2_r.replay;
+    end
+  end
+
+  assign replay_push = park_push_r || (data_err && !s3_r.replay);
+  assign replay_pop = (s2_miss && s2_r.replay && !park) || (data_read_s3 && s3_r.replay && !data_err);
+
+  assign replay_in = '{line: s3_r.line, slot: s3_r.slot, port: s3_r.port, tag: s3_r.tag};
 
   txd_l2_replay #(
       .WIDTH($bits(replay_t)),
@@ -544,13 +744,14 @@ module txd_l2_bank
       .o_count     (replay_count)
   );
 
-  // Issue the head once, and again only after it has left stage 2
+  // Issue the head once, and again only after a miss has left stage 2 or a
+  // hit stage 3
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       replay_inflight_r <= 1'b0;
     end else if (replay_go) begin
       replay_inflight_r <= 1'b1;
-    end else if (s2_r.valid && s2_r.kind == OP_LOOKUP && s2_r.replay) begin
+    end else if ((s2_miss && s2_r.replay) || (data_read_s3 && s3_r.replay)) begin
       replay_inflight_r <= 1'b0;
     end
   end
@@ -694,7 +895,7 @@ module txd_l2_bank
   end
 
   // Push hits and fill answers in stage 3
-  assign resp_q_push = s3_r.valid && (s3_r.kind == OP_ANSWER || (s3_r.kind == OP_LOOKUP && s3_r.hit));
+  assign resp_q_push = (s3_r.valid && s3_r.kind == OP_ANSWER) || (data_read_s3 && !data_err);
   assign resp_q_in.port = s3_r.port;
   assign resp_q_in.resp.tag = s3_r.tag;
   assign resp_q_in.resp.err = (s3_r.kind == OP_ANSWER) && s3_r.err;
@@ -719,6 +920,24 @@ module txd_l2_bank
   assign o_resp_port = resp_q_out.port;
 
 `ifndef SYNTHESIS
+  // Look for a line held by two good ways of the set just read
+  logic line_twice;
+  replay_t replay_s2;
+
+  assign replay_s2 = '{line: s2_r.line, slot: s2_r.slot, port: s2_r.port, tag: s2_r.tag};
+
+  always_comb begin
+    line_twice = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      for (int v = w + 1; v < WAYS; v++) begin
+        if (way_used[w] && way_used[v] && tag_rdata[w].slot == tag_rdata[v].slot &&
+            tag_rdata[w].tag == tag_rdata[v].tag) begin
+          line_twice = 1'b1;
+        end
+      end
+    end
+  end
+
   a_resp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resp_q_push |-> resp_q_ready)
   else $error("txd_l2_bank: response queue overflow");
@@ -747,9 +966,18 @@ module txd_l2_bank
   else $error("txd_l2_bank: request ready before the reset walk is done");
   a_one_tag_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {install_write, walk_write, walk_read_go, fill_read_go}
+      {install_write, walk_write, clear_r, walk_read_go, fill_read_go}
   ))
   else $error("txd_l2_bank: two operations share the tag port");
+  a_line_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_read_s1 |-> !line_twice)
+  else $error("txd_l2_bank: a line is valid in two ways of set %0d", $sampled(set_of(s1_r.line)));
+  a_clear_head_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_err && s3_r.replay |=> replay_head_valid && $stable(
+      replay_head
+  ))
+  else $error("txd_l2_bank: replay head lost its place when its hit failed");
   a_replay_keeps_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_r.valid && s2_r.kind == OP_LOOKUP && s2_r.replay && park |=>
@@ -760,11 +988,11 @@ module txd_l2_bank
   a_replay_is_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_r.valid && s2_r.kind == OP_LOOKUP && s2_r.replay |->
-      replay_head_valid && replay_head == replay_in)
+      replay_head_valid && replay_head == replay_s2)
   else $error("txd_l2_bank: replayed lookup is not the head");
   a_replay_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mshr_alloc && !s2_r.replay |-> replay_count == '0)
+      mshr_alloc && !s2_r.replay |-> replay_count == '0 && !park_push_r)
   else $error("txd_l2_bank: new miss overtook the replay queue");
   a_replay_mshr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
