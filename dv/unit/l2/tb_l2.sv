@@ -22,6 +22,16 @@ module tb_l2;
   localparam int SWEEP_LIMIT = 20000;
   localparam int WATCHDOG = 600000;
   localparam int SET_W = $clog2(L2_SETS);
+  localparam int WAY_W = $clog2(L2_WAYS);
+  localparam int TAG_W = LINE_ADDR_W - SET_W;
+  localparam int TAG_WORD_W = TAG_W + 3;
+  localparam int PARITY_WAIT = 3000;
+
+  // Word of the data RAM that the stuck-bit test breaks: bank, set 0, way 0,
+  // bit 3 of entry 5
+  localparam int STUCK_BANK = 5;
+  localparam int STUCK_ADDR = 0;
+  localparam int STUCK_BIT = 5 * WORD_W + 3;
 
   typedef struct {
     int         id;
@@ -76,6 +86,10 @@ module tb_l2;
   logic init_done;
   logic [L2_BANKS-1:0] stat_miss;
   logic [L2_BANKS-1:0] stat_mshr_full;
+  par_inject_t par_inject;
+  logic par_injected;
+  par_report_t tag_report[L2_BANKS];
+  par_report_t data_report[L2_BANKS];
 
   txd_l2 u_dut (
       .i_clk              (clk),
@@ -98,7 +112,11 @@ module tb_l2;
       .o_sweep_done       (sweep_done),
       .o_init_done        (init_done),
       .o_stat_miss        (stat_miss),
-      .o_stat_mshr_full   (stat_mshr_full)
+      .o_stat_mshr_full   (stat_mshr_full),
+      .i_par_inject       (par_inject),
+      .o_par_injected     (par_injected),
+      .o_par_tag_report   (tag_report),
+      .o_par_data_report  (data_report)
   );
 
   // Stimulus controls
@@ -153,6 +171,17 @@ module tb_l2;
   int reset_edges;
   longint reset_release;
   int init_cycles;
+
+  // Parity reports and injections
+  int tag_errors[L2_BANKS];
+  int data_errors[L2_BANKS];
+  int tag_index[L2_BANKS][$];
+  int data_index[L2_BANKS][$];
+  int injections;
+  longint injected_at;
+  bit stuck_on;
+  bit parity_expected;
+  bit parity_planted;
 
   // Sweep tracking
   bit sweep_active;
@@ -280,6 +309,170 @@ module tb_l2;
           sweep_cycles = int'(cycle - sweep_start);
           sweeps_done++;
         end
+      end
+    end
+  end
+
+  // Count the parity reports of every bank and check their form
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (par_injected) begin
+        if (!par_inject.armed) fail("parity injection pulse with nothing armed");
+        injections++;
+        injected_at = cycle;
+        par_inject.armed <= 1'b0;
+      end
+      for (int b = 0; b < L2_BANKS; b++) begin
+        if (check_report(b, tag_report[b], PAR_L2_TAG)) begin
+          tag_errors[b] += int'(tag_report[b].corrected);
+          tag_index[b].push_back(int'(tag_report[b].first.index));
+        end
+        if (check_report(b, data_report[b], PAR_L2_DATA)) begin
+          data_errors[b] += int'(data_report[b].corrected);
+          data_index[b].push_back(int'(data_report[b].first.index));
+          if (data_report[b].corrected != 1) begin
+            fail($sformatf("bank %0d: %0d data errors in one cycle", b, data_report[b].corrected));
+          end
+        end
+      end
+    end
+  end
+
+  // Count the failing hits of the busy bank that were replayed heads
+  int head_fails;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.g_bank[BUSY_BANK].u_bank.data_err &&
+        u_dut.g_bank[BUSY_BANK].u_bank.s3_r.replay) begin
+      head_fails++;
+    end
+  end
+
+  // Check one report and say whether it holds errors
+  function automatic bit check_report(int b, par_report_t r, par_kind_e kind);
+    if (r.uncorrected != 0) begin
+      fail($sformatf("bank %0d: %0d uncorrected errors of kind %0d", b, r.uncorrected, kind));
+    end
+    if (r.corrected == 0) begin
+      if (r.first_valid)
+        fail($sformatf("bank %0d: first error of kind %0d with no count", b, kind));
+      return 0;
+    end
+    if (!parity_expected) begin
+      fail($sformatf(
+           "bank %0d: parity error of kind %0d at %0h with none planted", b, kind, r.first.index));
+    end
+    if (!r.first_valid || r.first.kind != kind || int'(r.first.unit) != b || r.first.lane != 0) begin
+      fail($sformatf("bank %0d: malformed report of kind %0d", b, kind));
+    end
+    return 1;
+  endfunction
+
+  function automatic int set_of_line(line_addr_t line);
+    return int'(line[SET_W+2:3]);
+  endfunction
+
+  function automatic int tag_word_index(int s, int w);
+    return s * L2_WAYS + w;
+  endfunction
+
+  function automatic int data_word_index(int s, int w, int e);
+    return (s * L2_WAYS + w) * LINE_WORDS + e;
+  endfunction
+
+  // Arm an injection as the control unit does: it stays armed until the
+  // L2 reports the write
+  task automatic inject(par_kind_e kind, int b, int index);
+    @(negedge clk);
+    par_inject.armed <= 1'b1;
+    par_inject.word  <= '{kind: kind, unit: PAR_UNIT_W'(b), lane: '0, index: PAR_INDEX_W'(index)};
+    parity_expected = 1;
+    parity_planted  = 1;
+  endtask
+
+  task automatic expect_injected(int count, string what);
+    if (injections != count) begin
+      fail($sformatf("%s: %0d injections reported, expected %0d", what, injections, count));
+    end
+  endtask
+
+  function automatic int sum_errors(int counts[L2_BANKS]);
+    int n;
+    n = 0;
+    foreach (counts[b]) n += counts[b];
+    return n;
+  endfunction
+
+  // Tag RAM image of every bank, for the end checks. The check reads the
+  // flop arrays, so it runs only at sizes whose tag RAMs are flops.
+  localparam bit TAG_IN_FLOPS = L2_SETS * TAG_WORD_W <= 4096;
+  logic [TAG_WORD_W-1:0] tag_image[L2_BANKS][L2_WAYS][L2_SETS];
+
+  if (TAG_IN_FLOPS) begin : g_tag_image
+    for (genvar b = 0; b < L2_BANKS; b++) begin : g_bank
+      for (genvar w = 0; w < L2_WAYS; w++) begin : g_way
+        for (genvar s = 0; s < L2_SETS; s++) begin : g_set
+          assign tag_image[b][w][s] = u_dut.g_bank[b].u_bank.g_tag[w].u_tag_ram.g_flops.mem_r[s];
+        end
+      end
+    end
+  end
+
+  function automatic bit tag_good(logic [TAG_WORD_W-1:0] word);
+    return ^word == 1'b0;
+  endfunction
+
+  function automatic bit tag_valid(logic [TAG_WORD_W-1:0] word);
+    return tag_good(word) && word[TAG_W+1];
+  endfunction
+
+  // No line is valid in two ways of its set. A way whose parity fails
+  // counts as invalid.
+  function automatic void check_one_way(string what);
+    int valid_ways;
+    if (!TAG_IN_FLOPS) begin
+      fail($sformatf(
+           "%s: the tag RAMs are macros at this size, so the one-way check cannot run", what));
+      return;
+    end
+    valid_ways = 0;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      for (int s = 0; s < L2_SETS; s++) begin
+        for (int w = 0; w < L2_WAYS; w++) begin
+          if (!tag_valid(tag_image[b][w][s])) continue;
+          valid_ways++;
+          for (int v = w + 1; v < L2_WAYS; v++) begin
+            if (!tag_valid(tag_image[b][v][s])) continue;
+            if (tag_image[b][v][s][TAG_W:0] == tag_image[b][w][s][TAG_W:0]) begin
+              fail($sformatf(
+                   "%s: bank %0d set %0d holds one line in ways %0d and %0d", what, b, s, w, v));
+            end
+          end
+        end
+      end
+    end
+    $display("[%0d] %s: %0d valid ways, no line in two ways", cycle, what, valid_ways);
+  endfunction
+
+  // Break one word of a data RAM: flip one bit after every write of it, so
+  // that every read of the word fails its parity check
+  bit stuck_written;
+
+  if (L2_BANK_BYTES == 4096) begin : g_stuck
+    localparam int MacroWidth = 25;
+    localparam int Column = STUCK_BIT / MacroWidth;
+    localparam int ColumnBit = STUCK_BIT % MacroWidth;
+
+    always @(posedge clk) begin
+      stuck_written <= stuck_on && u_dut.g_bank[STUCK_BANK].u_bank.u_data_ram.i_en &&
+          u_dut.g_bank[STUCK_BANK].u_bank.u_data_ram.i_we &&
+          int'(u_dut.g_bank[STUCK_BANK].u_bank.u_data_ram.i_addr) == STUCK_ADDR;
+    end
+
+    always @(negedge clk) begin
+      if (stuck_written) begin
+        u_dut.g_bank[STUCK_BANK].u_bank.u_data_ram.g_macro.g_row[0].g_col[Column].g_64x25.u_macro.u_model.mem[STUCK_ADDR][ColumnBit] =
+            !u_dut.g_bank[STUCK_BANK].u_bank.u_data_ram.g_macro.g_row[0].g_col[Column].g_64x25.u_macro.u_model.mem[STUCK_ADDR][ColumnBit];
       end
     end
   end
@@ -1369,6 +1562,221 @@ module tb_l2;
     traffic_on = 1;
   endtask
 
+  // Check every data error reported since a count: in one bank, at one word
+  task automatic expect_data_errors(string what, int b, int start_count, int index);
+    int seen;
+    seen = data_errors[b] - start_count;
+    if (seen < 1) fail($sformatf("%s: no data error reported in bank %0d", what, b));
+    for (int i = 0; i < data_index[b].size(); i++) begin
+      if (data_index[b][i] != index) begin
+        fail($sformatf("%s: data error at index %0h, expected %0h", what, data_index[b][i], index));
+      end
+    end
+    if (sum_errors(data_errors) != data_errors[b] || sum_errors(tag_errors) != 0) begin
+      fail($sformatf("%s: errors reported outside data word %0h of bank %0d", what, index, b));
+    end
+    $display("[%0d] %s: %0d failing reads of data word %0h in bank %0d", cycle, what, seen, index,
+             b);
+  endtask
+
+  // Load a new line of a bank with wrong parity in one entry. The line is
+  // the first in its set since reset, so it takes way 0.
+  task automatic load_bad_line(int b, int entry, output line_addr_t line, output int index);
+    line_addr_t lines[$];
+    int ids[$];
+    fresh_lines(b, 1, lines);
+    line  = lines[0];
+    index = data_word_index(set_of_line(line), 0, entry);
+    inject(PAR_L2_DATA, b, index);
+    for (int p = 0; p < 3; p++) ids.push_back(send(p, line, 1'b0));
+    wait_ids(ids, "load of a line with a bad entry");
+    expect_reads("load of a line with a bad entry", line, 1);
+    expect_injected(1, "load of a line with a bad entry");
+    if (sum_errors(data_errors) != 0) fail("the waiters of the load read the data RAM");
+    $display("[%0d] line %h of bank %0d loaded with bad parity in entry %0d, 3 waiters answered",
+             cycle, line, b, entry);
+  endtask
+
+  // A data error on a line read by several requesters at once: one refetch,
+  // which the failing hits and the later misses merge into
+  task automatic par_data_merge_phase();
+    line_addr_t line;
+    int index;
+    int ids[$];
+    int errors_before;
+    $display("[%0d] data error on a line with merged waiters", cycle);
+    traffic_on = 0;
+    wait_drain("before the data error");
+    load_bad_line(BUSY_BANK, 7, line, index);
+    errors_before = data_errors[BUSY_BANK];
+    for (int p = 0; p < L2_PORTS; p++) ids.push_back(send(p, line, 1'b0));
+    wait_ids(ids, "reads of a line with a data error");
+    expect_reads("reads of a line with a data error", line, 2);
+    expect_data_errors("reads of a line with a data error", BUSY_BANK, errors_before, index);
+
+    // The refetched copy hits
+    errors_before = data_errors[BUSY_BANK];
+    ids.delete();
+    ids.push_back(send(1, line, 1'b0));
+    wait_ids(ids, "read after the refetch");
+    expect_reads("read after the refetch", line, 2);
+    if (data_errors[BUSY_BANK] != errors_before) fail("the refetched line failed its check");
+    idle_check("after the data error", 200);
+    check_one_way("after the data error");
+    parity_expected = 0;
+    traffic_on = 1;
+  endtask
+
+  // A data error while every MSHR of the bank is busy: the failing hits wait
+  // in the replay queue and share one refetch once an MSHR frees
+  task automatic par_data_full_phase();
+    line_addr_t line;
+    line_addr_t held[$];
+    int held_ids[$];
+    int index;
+    int ids[$];
+    int errors_before;
+    $display("[%0d] data error with every MSHR busy", cycle);
+    traffic_on = 0;
+    wait_drain("before the data error");
+    load_bad_line(BUSY_BANK, 12, line, index);
+    errors_before = data_errors[BUSY_BANK];
+    hold_mshrs(BUSY_BANK, 400, 8, held, held_ids);
+    for (int p = 0; p < NUM_CLUSTERS; p++) ids.push_back(send(p, line, 1'b0));
+    repeat (60) @(posedge clk);
+    foreach (ids[i])
+      if (answered_at.exists(ids[i])) fail("a failing hit was answered from the RAM");
+    expect_reads("failing hits behind full MSHRs", line, 1);
+    ids.push_back(send(L2_PORT_MATCH, line, 1'b0));
+    wait_ids(ids, "failing hits behind full MSHRs");
+    foreach (ids[i]) begin
+      if (answered_at[ids[i]] < delivered_at[held[0]]) begin
+        fail("a failing hit was answered before any MSHR freed");
+      end
+    end
+    expect_reads("failing hits behind full MSHRs", line, 2);
+    wait_ids(held_ids, "slow reads");
+    expect_data_errors("failing hits behind full MSHRs", BUSY_BANK, errors_before, index);
+    line_latency.delete();
+    idle_check("after the data error behind full MSHRs", 200);
+    check_one_way("after the data error behind full MSHRs");
+    parity_expected = 0;
+    mshr_probe(BUSY_BANK);
+    line_latency.delete();
+    traffic_on = 1;
+  endtask
+
+  // Requests of a line every cycle around a fill that stores a bad entry,
+  // with every other MSHR of the bank held: lookups parked at the fill are
+  // replayed onto the bad line and fail as the replay head
+  task automatic par_fill_race_phase();
+    line_addr_t lines[$];
+    line_addr_t held[$];
+    line_addr_t racing;
+    int held_ids[$];
+    int ids[$];
+    int late[$];
+    int index;
+    int errors_before;
+    longint due;
+    $display("[%0d] requests around a fill with a bad entry while the other MSHRs wait", cycle);
+    traffic_on = 0;
+    wait_drain("before the fill race with a bad entry");
+    fresh_lines(BUSY_BANK, L2_MSHRS, lines);
+    racing = lines[0];
+    index  = data_word_index(set_of_line(racing), 0, 3);
+    for (int i = 1; i < L2_MSHRS; i++) begin
+      held.push_back(lines[i]);
+      line_latency[lines[i]] = 1500;
+      held_ids.push_back(send(L2_PORT_MATCH, lines[i], 1'b0));
+    end
+    wait_out(BUSY_BANK, L2_MSHRS - 1, "hold MSHRs");
+    inject(PAR_L2_DATA, BUSY_BANK, index);
+    errors_before = data_errors[BUSY_BANK];
+    line_latency[racing] = 300;
+    ids.push_back(send(L2_PORT_MATCH, racing, 1'b0));
+    wait_reads(racing, 1);
+    due = cycle + 300;
+    while (cycle < due - 25) @(posedge clk);
+    for (int i = 0; i < 40; i++) begin
+      late.push_back(send(i % NUM_CLUSTERS, racing, 1'b0));
+      @(posedge clk);
+    end
+    wait_ids(ids, "first waiter of the bad fill");
+    wait_ids(late, "requests around the bad fill");
+    expect_injected(1, "requests around the bad fill");
+    expect_reads("requests around the bad fill", racing, 2);
+    expect_data_errors("requests around the bad fill", BUSY_BANK, errors_before, index);
+    $display("[%0d] %0d of the failing hits were replayed heads", cycle, head_fails);
+    if (head_fails == 0) fail("no replayed head met the bad line, so the race missed its case");
+    foreach (held_ids[i]) begin
+      if (answered_at.exists(held_ids[i])) fail("the held reads returned before the race ended");
+    end
+    wait_ids(held_ids, "slow reads");
+    line_latency.delete();
+    idle_check("after the fill race with a bad entry", 200);
+    check_one_way("after the fill race with a bad entry");
+    parity_expected = 0;
+    traffic_on = 1;
+  endtask
+
+  // A tag error: the way is invalid for the lookup, and the refetch rewrites it
+  task automatic par_tag_phase();
+    line_addr_t lines[$];
+    line_addr_t line;
+    int ids[$];
+    int index;
+    int set;
+    $display("[%0d] tag error", cycle);
+    traffic_on = 0;
+    wait_drain("before the tag error");
+    fresh_lines(BUSY_BANK, 1, lines);
+    line  = lines[0];
+    set   = set_of_line(line);
+    index = tag_word_index(set, 0);
+    inject(PAR_L2_TAG, BUSY_BANK, index);
+    ids.push_back(send(0, line, 1'b0));
+    wait_ids(ids, "load with a bad tag");
+    expect_injected(1, "load with a bad tag");
+    expect_reads("load with a bad tag", line, 1);
+    if (tag_good(tag_image[BUSY_BANK][0][set])) fail("the injected tag has good parity");
+
+    // The lookup misses on the bad way and the fill rewrites it
+    ids.delete();
+    ids.push_back(send(1, line, 1'b0));
+    wait_ids(ids, "read of a line with a bad tag");
+    expect_reads("read of a line with a bad tag", line, 2);
+    if (!tag_valid(tag_image[BUSY_BANK][0][set])) fail("the failing tag way was not rewritten");
+    if (tag_errors[BUSY_BANK] < 1) fail("no tag error reported");
+    for (int i = 0; i < tag_index[BUSY_BANK].size(); i++) begin
+      if (tag_index[BUSY_BANK][i] != index) begin
+        fail($sformatf("tag error at index %0h, expected %0h", tag_index[BUSY_BANK][i], index));
+      end
+    end
+    if (sum_errors(tag_errors) != tag_errors[BUSY_BANK] || sum_errors(data_errors) != 0) begin
+      fail("errors reported outside the bad tag");
+    end
+    $display("[%0d] %0d failing reads of tag word %0h in bank %0d, way rewritten", cycle,
+             tag_errors[BUSY_BANK], index, BUSY_BANK);
+
+    // The rewritten way hits
+    ids.delete();
+    ids.push_back(send(2, line, 1'b0));
+    wait_ids(ids, "read after the rewrite");
+    expect_reads("read after the rewrite", line, 2);
+    idle_check("after the tag error", 200);
+    check_one_way("after the tag error");
+    parity_expected = 0;
+    traffic_on = 1;
+  endtask
+
+  // Close the stuck-bit test: the word failed under traffic and nothing else did
+  task automatic par_stuck_check();
+    expect_data_errors("stuck bit", STUCK_BANK, 0, data_word_index(
+                       STUCK_ADDR / L2_WAYS, STUCK_ADDR % L2_WAYS, STUCK_BIT / WORD_W));
+    check_one_way("after the stuck bit");
+  endtask
+
   // Random traffic with changing response backpressure and DRAM latency per bank
   task automatic random_bp_phase(int cycles);
     int latencies[5] = '{12, 40, 120, 300, 600};
@@ -1426,6 +1834,15 @@ module tb_l2;
     end
     resp_ready = '0;
     mem_rd_ready = '0;
+    par_inject = '0;
+    injections = 0;
+    stuck_on = 0;
+    parity_expected = 0;
+    parity_planted = 0;
+    for (int b = 0; b < L2_BANKS; b++) begin
+      tag_errors[b]  = 0;
+      data_errors[b] = 0;
+    end
     mem_resp_valid = '0;
     if (!$value$plusargs("cycles=%d", seed_cycles)) seed_cycles = 6000;
     if (!$value$plusargs("mode=%s", mode)) mode = "all";
@@ -1437,6 +1854,19 @@ module tb_l2;
     reset_release = cycle;
     wait_init();
     traffic_on = 1;
+
+    if (mode == "par_data_merge") par_data_merge_phase();
+    if (mode == "par_data_full") par_data_full_phase();
+    if (mode == "par_tag") par_tag_phase();
+    if (mode == "par_fill_race") par_fill_race_phase();
+    if (mode == "par_stuck") begin
+      if (L2_BANK_BYTES != 4096) fail("the stuck-bit test needs banks of 4 KiB");
+      $display("[%0d] bit %0d of data word %0d in bank %0d flips after every write", cycle,
+               STUCK_BIT, STUCK_ADDR, STUCK_BANK);
+      parity_expected = 1;
+      parity_planted = 1;
+      stuck_on = 1;
+    end
 
     $display("[%0d] random traffic", cycle);
     run(seed_cycles);
@@ -1474,6 +1904,13 @@ module tb_l2;
     if (mode == "random_bp") random_bp_phase(seed_cycles);
     traffic_on = 0;
     idle_check("end", 100);
+    if (mode == "par_stuck") par_stuck_check();
+    if (!parity_planted && sum_errors(tag_errors) + sum_errors(data_errors) != 0) begin
+      fail("parity errors reported with none planted");
+    end
+    if (par_inject.armed) fail("an injection was never reported");
+    $display("[%0d] %0d tag and %0d data parity errors reported, %0d injections", cycle,
+             sum_errors(tag_errors), sum_errors(data_errors), injections);
     check_misses();
     $display("[%0d] %0d misses counted, one for each DRAM read", cycle, total_misses());
     $display("[%0d] %0d requests, %0d responses, %0d DRAM reads, %0d error responses, %0d credits",
