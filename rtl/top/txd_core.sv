@@ -538,7 +538,8 @@ module txd_core
       .i_group_desc       (group_desc)
   );
 
-  // L2
+  // L2, with its parity ports open until the control unit takes them
+  // verilator lint_off PINCONNECTEMPTY
   txd_l2 u_l2 (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -560,8 +561,13 @@ module txd_core
       .o_sweep_done       (l2_sweep_done),
       .o_init_done        (l2_init_done),
       .o_stat_miss        (stat_l2_miss),
-      .o_stat_mshr_full   (stat_l2_mshr_full)
+      .o_stat_mshr_full   (stat_l2_mshr_full),
+      .i_par_inject       ('0),
+      .o_par_injected     (),
+      .o_par_tag_report   (),
+      .o_par_data_report  ()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // DRAM master
   txd_axi_master u_axi_master (
