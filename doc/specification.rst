@@ -244,13 +244,40 @@ The ports of ``txd_l2`` for each requester *p* are:
 
 Every L1 and L2 tag carries the version slot of the request that filled it, and a line of one slot never hits for the other.
 
-Every operation in an L2 bank passes four stages. Stage 0 chooses the operation and reads the tag RAMs, stage 1 compares the tags of the four ways, stage 2 reads or writes the data RAM and searches the MSHRs, and stage 3 queues the response. Each way has its own single-port tag RAM of ``L2_SETS`` words (512 at full size), and each word holds the way's valid bit, version slot and tag. Stage 0 serves, in this order, a tag write of a fill or of the sweep walk, a read of the sweep walk, a fill's read of its set, the answer to a fill's next waiter, the replay head and a new request.
+Every operation in an L2 bank passes four stages. Stage 0 chooses the operation and reads the tag RAMs, stage 1 compares the tags of the four ways, stage 2 reads or writes the data RAM and searches the MSHRs, and stage 3 queues the response. Each way has its own single-port tag RAM of ``L2_SETS`` words (512 at full size), and each word holds the way's valid bit, version slot and tag. Stage 0 serves, in this order, a tag write of a fill, of the sweep walk or of a way clear after a data parity error, a read of the sweep walk, a fill's read of its set, the answer to a fill's next waiter, the replay head and a new request.
 
-The replay queue keeps its entries in a 1R1W RAM and the two oldest of them in registers. The head stays in its register while it is looked up, and it is removed only when the lookup hits, merges or allocates in stage 2. A head that finds no MSHR keeps its register and is issued again later. Only one replayed lookup is in the pipeline at a time, so the head is looked up at most once every three cycles. The head is issued only while an MSHR is free and more waiter entries are free than there are lookups ahead of it in stages 1 and 2. New lookups do not allocate while the queue holds an entry, so the free MSHR is still free when the head reaches stage 2. When the head waits only for the lookups ahead of it, the bank takes no new request until they have passed, so a stream of merges cannot keep every waiter entry taken.
+The replay queue keeps its entries in a 1R1W RAM and the two oldest of them in registers. The head stays in its register while it is looked up, and it is removed only when the lookup merges or allocates in stage 2, or when its hit passes the data parity check in stage 3. A head that finds no MSHR keeps its register and is issued again later. Only one replayed lookup is in the pipeline at a time, so the head is looked up at most once every three cycles. The head is issued only while an MSHR is free and more waiter entries are free than there are lookups ahead of it in stages 1 and 2. New lookups do not allocate while the queue holds an entry, so the free MSHR is still free when the head reaches stage 2. When the head waits only for the lookups ahead of it, the bank takes no new request until they have passed, so a stream of merges cannot keep every waiter entry taken.
 
-A fill clears its MSHR's match flag in the cycle the DRAM response is taken, so a lookup merges only if it reaches stage 2 in that cycle or earlier, and the waiter list is read in the next cycle. The fill then reads its set through stage 0 on a cycle given to fills, and stage 1 chooses the victim from the valid bits just read: the lowest invalid way, or else the way of a rotating pointer. Two cycles after the read the fill writes the tag, and the line into the data RAM, and its MSHR is freed. No new lookup enters stage 0 in the cycle between, because a lookup that read the old tags of the victim would read the data RAM after the line was replaced. From the next cycle on the waiters are answered, one a cycle. A lookup of the fill's line that reaches stage 2 after the match flag was cleared and before the tag write read its tags too early, so it is sent to the replay queue. Looked up again it hits the new line or, after an error, allocates a new MSHR. A line that returned an error is not cached, and every waiter receives the error.
+A fill clears its MSHR's match flag in the cycle the DRAM response is taken, so a lookup merges only if it reaches stage 2 in that cycle or earlier, and the waiter list is read in the next cycle. The fill then reads its set through stage 0 on a cycle given to fills, and stage 1 chooses the victim from the set just read: the lowest way whose tag fails its parity check, else the lowest invalid way, else the way of a rotating pointer. Two cycles after the read the fill writes the tag, and the line into the data RAM, and its MSHR is freed. No new lookup enters stage 0 in the cycle between, because a lookup that read the old tags of the victim would read the data RAM after the line was replaced. From the next cycle on the waiters are answered, one a cycle. A lookup of the fill's line that reaches stage 2 after the match flag was cleared and before the tag write read its tags too early, so it is sent to the replay queue. Looked up again it hits the new line or, after an error, allocates a new MSHR. A line that returned an error is not cached, and every waiter receives the error.
 
 After reset a bank writes every set of its tag RAMs to invalid, one set a cycle, so it is ready at most ``L2_SETS + 1`` cycles after ``i_rst_n`` goes high (513 at full size). A sweep walks the sets on every other cycle and fills use the cycles between, so a busy bank cannot delay a retirement. The walk reads a set and, two cycles later, writes each way whose valid bit is set and whose slot is the swept one back as invalid. A bank pulses ``o_sweep_done`` at most ``4 × L2_SETS + 3`` cycles after the cycle of its sweep request (2,051 cycles at full size). While the walk runs, a lookup of the swept slot never hits, a fill of that slot is not cached, and MSHRs of that slot that were pending at the request take no more merges and are not cached. A sweep requested during another sweep starts when that one ends.
+
+The tag and data RAMs of every bank carry even parity. A tag RAM word has one parity bit over the way's valid bit, slot and tag, and a data RAM word has one parity bit for each of the 16 entries of 32 bits in its line, so it is 528 bits wide. Each parity bit is generated from the write data of its own word or entry, in the write that stores that word: a fill's install, a clear by the reset walk or the sweep walk, or the way clear described below. No write computes parity over data read back from a RAM.
+
+Stage 1 checks the parity of every way it reads, beside the tag compare and in the same cycle. A way that fails is invalid for that read. A lookup misses on it, a fill's read takes it as the victim first, so the fill of the missing line rewrites it, and a sweep walk writes it back as invalid.
+
+Stage 3 checks the line that a hit read from the data RAM, while the response would be queued. A hit that fails sends no response. In the next cycle the bank writes the way's tag as invalid, and the request goes to the tail of the replay queue, or keeps its place if it was the replayed head. Looked up again it misses, and then merges, allocates or waits for an MSHR as any miss does, and its answer comes from the fill data, never from a second read of the RAM. New misses do not allocate while the failing head keeps its place, so they cannot take its MSHR. The clear takes the tag port, so a fill's read of its set is not issued while stage 2 holds a hit, whose clear could fall in the cycle of the fill's tag write. The sweep walk keeps its cycles, so that its bound holds, and a clear that would meet a read or write of the walk is dropped. Only a lookup issued before the walk began can meet it, and the way is then cleared when its line is hit again. A clear is also dropped when the fill of the same cycle writes that way. None of these checks adds a stage. A data RAM bit that stays wrong therefore costs one refetch for each hit of its line, and every request is still answered with the line from DRAM.
+
+A read counts one error for each way whose tag fails, because each way is a RAM of its own, and one error for a line whose data fails, whatever the number of failing entries. Every L2 parity error is corrected, so the uncorrected count is always zero. The parity ports of ``txd_l2`` are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_par_inject``
+     - in
+     - Armed injection from the control unit. When its kind is ``PAR_L2_TAG`` or ``PAR_L2_DATA``, its unit names the bank and its index names the word, the next write to that word stores wrong parity. The lane field is ignored
+   * - ``o_par_injected``
+     - out
+     - High for one cycle, in the cycle of the write that stored the wrong parity
+   * - ``o_par_tag_report[b]``
+     - out
+     - Tag errors of bank *b*, one cycle after the check: the number of failing ways, and the lowest of them, with index {set, way}
+   * - ``o_par_data_report[b]``
+     - out
+     - Data errors of bank *b*, one cycle after the check: one for a failing line, with the index {set, way, entry} of its lowest failing entry
 
 The status outputs of a bank toward the crossbar are:
 
