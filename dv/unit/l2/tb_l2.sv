@@ -1720,6 +1720,66 @@ module tb_l2;
     traffic_on = 1;
   endtask
 
+  // Take never-used lines of one bank that share a set
+  task automatic same_set_lines(int b, int count, output line_addr_t lines[$]);
+    line_addr_t line;
+    int set;
+    lines.delete();
+    line = fresh_next[b];
+    while (bank_of(line) != b) line++;
+    set = set_of_line(line);
+    while (lines.size() < count) begin
+      if (bank_of(line) == b && set_of_line(line) == set) lines.push_back(line);
+      line++;
+    end
+    fresh_next[b] = line;
+  endtask
+
+  // A fill takes a way whose tag fails as its victim ahead of an empty way.
+  // Lines A, B and X fill ways 0 to 2 of a set, A with a bad data entry and X
+  // with a bad tag. A's data error empties way 0, and A's refetch must then
+  // rewrite way 2.
+  task automatic par_tag_victim();
+    line_addr_t lines[$];
+    int ids[$];
+    int set;
+    int data_before;
+    $display("[%0d] fill victim beside a failing tag and an empty way", cycle);
+    same_set_lines(BUSY_BANK, 3, lines);
+    set = set_of_line(lines[0]);
+    inject(PAR_L2_DATA, BUSY_BANK, data_word_index(set, 0, 0));
+    ids.push_back(send(0, lines[0], 1'b0));
+    wait_ids(ids, "load of A");
+    ids.delete();
+    ids.push_back(send(1, lines[1], 1'b0));
+    wait_ids(ids, "load of B");
+    inject(PAR_L2_TAG, BUSY_BANK, tag_word_index(set, 2));
+    ids.delete();
+    ids.push_back(send(2, lines[2], 1'b0));
+    wait_ids(ids, "load of X");
+    expect_injected(3, "loads of A and X");
+    if (tag_good(tag_image[BUSY_BANK][2][set])) fail("X's tag way has good parity");
+
+    // Hit A: its data fails, way 0 empties and the refetch takes way 2
+    data_before = data_errors[BUSY_BANK];
+    ids.delete();
+    ids.push_back(send(3, lines[0], 1'b0));
+    wait_ids(ids, "read of A");
+    expect_reads("read of A", lines[0], 2);
+    if (data_errors[BUSY_BANK] == data_before) fail("A's bad entry was not reported");
+    if (!tag_valid(tag_image[BUSY_BANK][2][set])) begin
+      fail("A's refetch did not take the way whose tag fails");
+    end
+    if (tag_valid(tag_image[BUSY_BANK][0][set])) fail("A's refetch took the empty way");
+
+    // X misses and is read again
+    ids.delete();
+    ids.push_back(send(0, lines[2], 1'b0));
+    wait_ids(ids, "read of X");
+    expect_reads("read of X", lines[2], 2);
+    $display("[%0d] the refetch of a failing line rewrote the way whose tag failed", cycle);
+  endtask
+
   // A tag error: the way is invalid for the lookup, and the refetch rewrites it
   task automatic par_tag_phase();
     line_addr_t lines[$];
@@ -1764,6 +1824,7 @@ module tb_l2;
     ids.push_back(send(2, line, 1'b0));
     wait_ids(ids, "read after the rewrite");
     expect_reads("read after the rewrite", line, 2);
+    par_tag_victim();
     idle_check("after the tag error", 200);
     check_one_way("after the tag error");
     parity_expected = 0;
