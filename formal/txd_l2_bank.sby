@@ -7,9 +7,10 @@ cover
 prove: mode bmc
 prove: depth 28
 ci: mode bmc
-ci: depth 20
+ci: depth 24
 cover: mode cover
 cover: depth 24
+cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla
