@@ -23,6 +23,8 @@
 #define TXD_REG_SLOT1_FLOWS     0x0044u
 #define TXD_REG_SLOT0_SEGS      0x0048u
 #define TXD_REG_SLOT1_SEGS      0x004Cu
+#define TXD_REG_PAR_CAPTURE     0x0050u
+#define TXD_REG_PAR_INJECT      0x0054u
 
 /* Counters, 32-bit wrapping, read-only */
 #define TXD_REG_CNT_BASE        0x0100u
@@ -73,6 +75,21 @@
 #define TXD_CCNT_NO_WARP        6u
 #define TXD_CCNT_WINDOW_FETCH   7u
 #define TXD_NUM_CLUSTER_COUNTERS 8u
+
+/* Parity counters, 32-bit wrapping, read-only */
+#define TXD_REG_PCNT_BASE       0x0300u
+#define TXD_PCNT_KIND_STRIDE    0x8u
+#define TXD_REG_PCNT(kind, uncorrected) \
+    (TXD_REG_PCNT_BASE + TXD_PCNT_KIND_STRIDE * (unsigned)(kind) + 4u * (unsigned)(uncorrected))
+#define TXD_NUM_PAR_COUNTERS    10u
+
+/* Memory kinds of PCNT, PAR_CAPTURE and PAR_INJECT */
+#define TXD_PAR_L1_DATA         0u
+#define TXD_PAR_HOT_ROW         1u
+#define TXD_PAR_CLASS           2u
+#define TXD_PAR_L2_TAG          3u
+#define TXD_PAR_L2_DATA         4u
+#define TXD_PAR_KINDS           5u
 
 /* Group descriptors of a slot */
 #define TXD_NUM_SLOTS           2u
@@ -142,6 +159,8 @@
 #define TXD_ST_COMMIT_ERR_MASK      0x00000200u
 #define TXD_ST_CTX_CLEAR_BUSY_SHIFT 10u
 #define TXD_ST_CTX_CLEAR_BUSY_MASK  0x00000400u
+#define TXD_ST_RELOAD_BUSY_SHIFT    11u
+#define TXD_ST_RELOAD_BUSY_MASK     0x00000800u
 
 /* Slot states in STATUS */
 #define TXD_SLOT_FREE           0u
@@ -174,7 +193,8 @@
 #define TXD_INT_REG_ERR         (1u << 9)
 #define TXD_INT_RING            (1u << 10)
 #define TXD_INT_RING_ERR        (1u << 11)
-#define TXD_INT_ALL_MASK        0x00000FFFu
+#define TXD_INT_PARITY          (1u << 12)
+#define TXD_INT_ALL_MASK        0x00001FFFu
 
 /* WARP_CTRL fields */
 #define TXD_WARP_THRESHOLD_SHIFT    0u
@@ -198,6 +218,35 @@
 /* FLOW_ADJ fields */
 #define TXD_FLOW_ADJ_SLOT_SHIFT     0u
 #define TXD_FLOW_ADJ_SLOT_MASK      0x00000001u
+
+/* PAR_CAPTURE and PAR_INJECT fields */
+#define TXD_PAR_INDEX_SHIFT         0u
+#define TXD_PAR_INDEX_MASK          0x0000FFFFu
+#define TXD_PAR_LANE_SHIFT          16u
+#define TXD_PAR_LANE_MASK           0x001F0000u
+#define TXD_PAR_UNIT_SHIFT          21u
+#define TXD_PAR_UNIT_MASK           0x00E00000u
+#define TXD_PAR_KIND_SHIFT          24u
+#define TXD_PAR_KIND_MASK           0x07000000u
+#define TXD_PAR_WORD_MASK           0x07FFFFFFu
+#define TXD_PAR_CAPTURE_VALID_MASK  0x80000000u
+#define TXD_PAR_INJECT_DONE_MASK    0x40000000u
+#define TXD_PAR_INJECT_ARMED_MASK   0x80000000u
+#define TXD_PAR_WORD(kind, unit, lane, index) \
+  (((unsigned)(kind) << TXD_PAR_KIND_SHIFT) | ((unsigned)(unit) << TXD_PAR_UNIT_SHIFT) | \
+   ((unsigned)(lane) << TXD_PAR_LANE_SHIFT) | ((unsigned)(index) & TXD_PAR_INDEX_MASK))
+
+/* Parity word index of each kind */
+#define TXD_PAR_L1_INDEX(bank, ram_word, entry) \
+  (((unsigned)(bank) << 8) | ((unsigned)(ram_word) << 4) | (unsigned)(entry))
+#define TXD_PAR_L1_RAM_WORD(set, way) (((unsigned)(set) << 1) | (unsigned)(way))
+#define TXD_PAR_HOT_INDEX(bank, slot, group, row) \
+  (((unsigned)(bank) << 6) | ((unsigned)(slot) << 5) | ((unsigned)(group) << 1) | (unsigned)(row))
+#define TXD_PAR_CLASS_INDEX(slot, group, byte) \
+  (((unsigned)(slot) << 12) | ((unsigned)(group) << 8) | (unsigned)(byte))
+#define TXD_PAR_L2_TAG_INDEX(set, way) (((unsigned)(set) << 2) | (unsigned)(way))
+#define TXD_PAR_L2_DATA_INDEX(set, way, entry) \
+  (((unsigned)(set) << 6) | ((unsigned)(way) << 4) | (unsigned)(entry))
 
 /* Slot count fields */
 #define TXD_SLOT_FLOWS_MASK         0x001FFFFFu

@@ -25,6 +25,8 @@ package txd_regs_pkg;
   localparam reg_addr_t REG_SLOT1_FLOWS = 16'h0044;
   localparam reg_addr_t REG_SLOT0_SEGS = 16'h0048;
   localparam reg_addr_t REG_SLOT1_SEGS = 16'h004C;
+  localparam reg_addr_t REG_PAR_CAPTURE = 16'h0050;
+  localparam reg_addr_t REG_PAR_INJECT = 16'h0054;
 
   // Counters, 32-bit wrapping, read-only
   localparam reg_addr_t REG_CNT_BASE = 16'h0100;
@@ -73,6 +75,13 @@ package txd_regs_pkg;
   localparam int CCNT_WINDOW_FETCH = 7;
   localparam int NUM_CLUSTER_COUNTERS = 8;
 
+  // Parity counters: base + kind * 8 + 4 for the uncorrected count
+  localparam reg_addr_t REG_PCNT_BASE = 16'h0300;
+  localparam int PCNT_KIND_STRIDE = 8;
+  localparam int PCNT_CORRECTED = 0;
+  localparam int PCNT_UNCORRECTED = 1;
+  localparam int NUM_PAR_COUNTERS = 10;
+
   // Register window of the variant's own front and egress
   localparam reg_addr_t REG_EXT_BASE = 16'h0200;
   localparam int EXT_REGION_W = 8;
@@ -113,6 +122,7 @@ package txd_regs_pkg;
   localparam int ST_INPUT_OPEN = 8;
   localparam int ST_COMMIT_ERR = 9;
   localparam int ST_CTX_CLEAR_BUSY = 10;
+  localparam int ST_RELOAD_BUSY = 11;
 
   // Slot states in STATUS
   typedef enum logic [1:0] {
@@ -135,8 +145,19 @@ package txd_regs_pkg;
   localparam int INT_REG_ERR = 9;
   localparam int INT_RING = 10;
   localparam int INT_RING_ERR = 11;
-  localparam int NUM_INTS = 12;
+  localparam int INT_PARITY = 12;
+  localparam int NUM_INTS = 13;
   localparam int NUM_EXT_INTS = 2;
+
+  // PAR_CAPTURE and PAR_INJECT fields: the word in the layout of par_word_t
+  localparam int PAR_INDEX_LSB = 0;
+  localparam int PAR_LANE_LSB = 16;
+  localparam int PAR_UNIT_LSB = 21;
+  localparam int PAR_KIND_LSB = 24;
+  localparam int PAR_WORD_BITS = 27;
+  localparam int PAR_INJECT_DONE = 30;
+  localparam int PAR_INJECT_ARMED = 31;
+  localparam int PAR_CAPTURE_VALID = 31;
 
   // Reset values
   localparam logic [31:0] BYTE_LIMIT_RESET = 32'h0010_0000;
