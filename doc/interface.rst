@@ -399,6 +399,16 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - RO
      - 0
      - Segments of slot 1 between start and release
+   * - 0x0050
+     - PAR_CAPTURE
+     - RW1C
+     - 0
+     - First table memory parity error, see Table memory parity
+   * - 0x0054
+     - PAR_INJECT
+     - RW
+     - 0
+     - Parity error injection, see Table memory parity
    * - 0x0100 + 4n
      - CNT[n]
      - RO
@@ -414,6 +424,11 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - 
      - 
      - Registers of the lookaside variant, see Ring registers. Unmapped in the inline variant
+   * - 0x0300 + 8m + 4u
+     - PCNT[m][u]
+     - RO
+     - 0
+     - Parity error counters of memory kind *m*, m = 0 to 4, corrected (u = 0) and uncorrected (u = 1), see Table memory parity. 0x0328 to 0x03FF are unmapped
    * - 0x1000 + 0x400s + 0x40g
      - GROUP[s][g]
      - RW
@@ -458,6 +473,9 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
    * - [10]
      - ctx_clear_busy
      - The context array is being cleared
+   * - [11]
+     - reload_busy
+     - A hot-row or class-entry reload is queued or running, see Table memory parity
 
 .. list-table:: INT_STATUS and INT_ENABLE
    :header-rows: 1
@@ -488,6 +506,8 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - ring: the completion interrupt of the lookaside variant, see Completion ring
    * - 11
      - ring_err: a descriptor, payload or completion error, or a length error, of the lookaside variant
+   * - 12
+     - parity: a table memory parity error was found, corrected or not
 
 .. list-table:: Group descriptor words (offset within GROUP[s][g])
    :header-rows: 1
@@ -645,6 +665,142 @@ New flows bind to the active slot. When a segment of a flow bound to the other s
 
 A RETIRING slot retires when no flow is bound to it and no segment of it is between start and release. Its L1 and L2 lines are invalidated, it becomes FREE and retire is raised. If a context read error leaves a flow count too high (see below), FLOW_ADJ corrects it.
 
+Table memory parity
+-------------------
+
+Every on-chip RAM that holds a copy of the rule tables stores an even parity bit with each word that it checks: each 32-bit entry of the L1 data RAMs, the hot-row table and the L2 data RAMs, each way's entry of the L2 tag RAMs, and each 6-bit class field of the class RAMs. The tables in DRAM do not change while their slot is in use, so the block corrects an error by reading the tables again, as the specification describes for each memory. A corrected error changes no result. The one error that cannot be corrected is a class entry that fails again after it has been reloaded, and the step that reads it is handled as a table error.
+
+The block counts every read that fails its check in PCNT, keeps the first error in PAR_CAPTURE and sets INT_STATUS.parity. A read counts once, however many lanes it serves, and several reads can fail in one cycle.
+
+Memory kinds and words
+~~~~~~~~~~~~~~~~~~~~~~
+
+PAR_CAPTURE and PAR_INJECT name a word by its memory kind *m*, its unit (the cluster, or the L2 bank), a lane and an index:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 12 12 25 46
+
+   * - m
+     - Kind
+     - Unit
+     - Lane
+     - Index
+   * - 0
+     - L1 data
+     - Cluster
+     - Lowest lane that read the word
+     - [13:8] L1 bank, [7:5] set, [4] way, [3:0] entry within the line
+   * - 1
+     - Hot row
+     - Cluster
+     - Lowest lane that read the word
+     - [11:6] hot-row bank, [5] slot, [4:1] group, [0] row
+   * - 2
+     - Class
+     - Cluster
+     - Lane of the class RAM
+     - [12] slot, [11:8] group, [7:0] byte
+   * - 3
+     - L2 tag
+     - L2 bank
+     - 0
+     - [S+1:2] set, [1:0] way
+   * - 4
+     - L2 data
+     - L2 bank
+     - 0
+     - [S+5:6] set, [5:4] way, [3:0] entry within the line
+
+Index bits above the highest field are zero. *S* is the number of L2 set bits, CONFIG[23:16] - 8 (9 at full size). The entry within a line is bits [5:2] of the entry's byte address, and the line address is the byte address shifted right by 6. The place of a line is:
+
+* L1 bank: bit *b* is the XOR of the line address bits *i* with *i* mod 6 = *b*. L1 set: line address bits [2:0].
+* L2 bank: bit *b* is the XOR of the line address bits *i* with *i* mod 3 = *b*. L2 set: line address bits [S+2:3].
+* Way: a fill takes the lowest invalid way of its set, so the first line filled into an empty set is in way 0.
+* Hot-row bank of class *c*: ``c ^ key``, where *key* is the row's field of HOT_KEY.
+
+Parity registers
+~~~~~~~~~~~~~~~~
+
+.. list-table:: PAR_CAPTURE (0x0050)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - index
+     - Index of the word
+   * - [20:16]
+     - lane
+     - Lane
+   * - [23:21]
+     - unit
+     - Cluster or L2 bank
+   * - [26:24]
+     - kind
+     - Memory kind *m*
+   * - [31]
+     - valid
+     - An error has been captured. Write 1 to clear
+
+PAR_CAPTURE keeps the first error found after valid was last cleared, and later errors are only counted. When several errors are found in one cycle, it takes the lowest by kind, then unit, then lane, then index. Writing 1 to bit 31 clears the whole register to zero, and a write with bit 31 clear has no effect. Read the register again after clearing it, because an error found while the clearing write is applied is captured at once.
+
+.. list-table:: PAR_INJECT (0x0054)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [26:0]
+     - word
+     - kind, unit, lane and index, laid out as in PAR_CAPTURE
+   * - [30]
+     - done
+     - Read-only. The armed injection has taken place. Cleared by the next accepted write
+   * - [31]
+     - armed
+     - Write 1 to arm, 0 to cancel. Clears itself when the injection takes place
+
+To inject an error, write PAR_INJECT with the word and armed set. From the cycle after the write, the next write of that word into its RAM stores the parity bit inverted, armed clears and done sets. The kind, unit and index must match. The lane must match for the class kind only, and the other kinds ignore it. The block finds the error on the next read of the word, exactly as it finds a real one, and counts every read that fails until the word is written again. The writes that can take an injection are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Writes of a word
+   * - L1 data
+     - The fill of a line into its way, which writes all 16 entries
+   * - Hot row
+     - The COMMIT of the slot, in every cluster, and a reload of the row in the cluster that found the error
+   * - Class
+     - The COMMIT of the slot, in every lane, and a reload of the entry in its lane
+   * - L2 tag
+     - The install of a line into the way, and the write that invalidates the way in the reset walk or in the sweep of a retiring slot
+   * - L2 data
+     - The install of a line into the way
+
+A write that sets armed while armed reads 1 is refused, and so is a write that sets armed with a kind above 4. A write with armed clear is always accepted and cancels an armed injection. An injection whose unit the build does not have never takes place and stays armed until you cancel it.
+
+.. list-table:: Parity counters
+   :header-rows: 1
+
+   * - Register
+     - Counts
+   * - PCNT[m][0]
+     - Reads of kind *m* that failed their check and were corrected
+   * - PCNT[m][1]
+     - Reads of kind *m* that failed their check and were not corrected. Only class entries that fail again after their reload are counted here, so PCNT[0][1], PCNT[1][1], PCNT[3][1] and PCNT[4][1] stay 0
+
+The parity counters behave like the other counters: 32 bits wide, wrapping, read-only and cleared only by reset. An error appears in its counter at most 8 cycles after it is reported.
+
+Reloads
+~~~~~~~
+
+A hot row or class entry that fails its check is reloaded from the slot's tables in DRAM by the commit sequencer. Requests from all clusters wait in one queue, and the sequencer runs them one at a time whenever no COMMIT is running. STATUS.reload_busy is set while a reload is queued or running. A slot does not read as FREE while a reload for it is queued or running. A reload whose slot has begun to retire, that is, no flow is bound to it, none of its segments is between start and release and its L1 and L2 lines are being invalidated, is dropped.
+
+A read error on a line of a reload ends the reload. For a class entry, the steps waiting on it complete with a table read error (CNT[11], table_read_err). For a hot row, the row stays invalid in that cluster, and its steps are served by the L1 until the next COMMIT of the slot.
+
 Errors
 ------
 
@@ -672,6 +828,10 @@ Errors
      - The COMMIT fails, as described above
    * - Segment without flow_start and no valid context
      - The flow starts as if flow_start were set. CNT[18], invalid_ctx
+   * - Parity error in a table memory
+     - Corrected by reading the tables again, see Table memory parity. PCNT[m][0], PAR_CAPTURE, parity
+   * - Class entry that fails its parity check again after its reload
+     - Handled like a next state beyond the state bits. CNT[12], table_err, PCNT[2][1], PAR_CAPTURE, parity
 
 Requests that meet
 ------------------
@@ -698,6 +858,28 @@ Requests that meet
      - Applied in the order the AXI4-Lite port accepted them
    * - INT_STATUS write-one-to-clear in the same cycle as a new event of the same cause
      - The bit stays set
+   * - PAR_CAPTURE clear in the same cycle as a new parity error
+     - The new error is captured and valid stays set
+   * - Several parity errors in one cycle
+     - Each failing read is counted. PAR_CAPTURE takes the lowest by kind, then unit, then lane, then index
+   * - PAR_INJECT armed on a class or hot-row word of a slot that a COMMIT loads
+     - The COMMIT's write of the word takes the injection. The slot becomes ACTIVE with the wrong parity bit, and the first step that reads the word finds the error and has it reloaded
+   * - PAR_INJECT armed on a word that a reload writes
+     - The reload's write takes the injection. A class entry then fails again and takes the table-error path. A hot row is marked invalid and reloaded again
+   * - PAR_INJECT armed on a class or hot-row word of a RETIRING or FREE slot
+     - Retirement writes neither the class RAMs nor the hot-row table, so the injection stays armed until the next COMMIT of that slot writes the word
+   * - PAR_INJECT armed on an L2 tag word while a slot retires
+     - The sweep's write takes the injection if it invalidates that way, and otherwise the next install into the way does
+   * - PAR_INJECT written with armed set while armed
+     - Refused with SLVERR and reg_err. The armed injection stays as it was
+   * - PAR_INJECT written with armed clear in the cycle the armed word is written
+     - The injection takes place, armed reads 0 and done reads 1
+   * - Reload requested while a COMMIT runs
+     - The reload waits and runs after the COMMIT completes or fails
+   * - COMMIT written while a reload runs
+     - The COMMIT is accepted and STATUS.commit_busy is set. The load starts when the reload has finished
+   * - Reload of a slot whose retirement has begun
+     - Dropped. The slot becomes FREE only once no reload for it is queued or running
 
 Lookaside variant
 -----------------
