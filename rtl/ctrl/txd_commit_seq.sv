@@ -300,6 +300,9 @@ module txd_commit_seq
       hot_wr_r.key         <= resp_gd.hot_key[resp_row];
       hot_wr_r.word_offset <= resp_row_addr[LINE_OFFSET_W-1:2];
       hot_wr_r.data        <= i_l2_resp.data;
+      hot_wr_r.reload      <= 1'b0;
+      hot_wr_r.cluster     <= '0;
+      hot_wr_r.row_done    <= 1'b1;
     end
   end
 
@@ -329,6 +332,11 @@ module txd_commit_seq
   assign o_class_wr.slot = slot_r;
   assign o_class_wr.row = {part_r, byte_r};
   assign o_class_wr.classes = row_classes;
+  assign o_class_wr.group_en = '1;
+  assign o_class_wr.reload = 1'b0;
+  assign o_class_wr.err = 1'b0;
+  assign o_class_wr.cluster = '0;
+  assign o_class_wr.lane = '0;
 
   assign o_busy = (state_r != SEQ_IDLE) || done_r || fail_r;
   assign o_done = done_r;

@@ -442,13 +442,23 @@ package txd_pkg;
   } win_resp_t;
 
   // Class RAM row write, commit sequencer to every lane
+  // A COMMIT writes every group of the row in every lane. A reload writes the
+  // one group that group_en names, in one lane of one cluster, and a reload
+  // whose line read failed (err) writes nothing and ends the waiting steps.
   typedef struct packed {
     logic                            slot;
     logic [7:0]                      row;
     logic [NUM_GROUPS*CLASS_W-1:0]   classes;
+    logic [NUM_GROUPS-1:0]           group_en;
+    logic                            reload;
+    logic                            err;
+    cluster_t                        cluster;
+    lane_t                           lane;
   } class_wr_t;
 
   // Hot-row line write, commit sequencer to every cluster
+  // A reload is taken by the named cluster only. row_done marks the last
+  // write of a row, which clears the row's invalid mark.
   typedef struct packed {
     logic                   slot;
     group_t                 group;
@@ -457,6 +467,9 @@ package txd_pkg;
     class_t                 key;
     logic [WORD_SEL_W-1:0]  word_offset;
     line_t                  data;
+    logic                   reload;
+    cluster_t               cluster;
+    logic                   row_done;
   } hot_wr_t;
 
   // Version accounting pulses, context manager and egress to control
