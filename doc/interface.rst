@@ -663,7 +663,7 @@ If a read of a class map or of a hot-row line returns an error, the COMMIT fails
 
 New flows bind to the active slot. When a segment of a flow bound to the other slot starts and the flow has passed BYTE_LIMIT bytes since it was bound, the flow moves to the active slot: its groups are taken from the active slot's profile for its service class, every group restarts at its start state, the count restarts at zero, and every event and the verdict of that segment carry the rescan flag. A segment runs under one slot from its start to its release.
 
-A RETIRING slot retires when no flow is bound to it and no segment of it is between start and release. Its L1 and L2 lines are invalidated, it becomes FREE and retire is raised. If a context read error leaves a flow count too high (see below), FLOW_ADJ corrects it.
+A RETIRING slot retires when no flow is bound to it, no segment of it is between start and release and no parity reload for it is queued or running (see Table memory parity). Its L1 and L2 lines are invalidated, it becomes FREE and retire is raised. If a context read error leaves a flow count too high (see below), FLOW_ADJ corrects it.
 
 Table memory parity
 -------------------

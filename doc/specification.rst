@@ -357,7 +357,83 @@ Two version slots exist. Loading a rule set writes a free slot's group descripto
 
 At each segment start, a flow bound to the other slot whose byte count since binding has passed BYTE_LIMIT is rebound. Its groups restart at the new slot's start states, the profile may name other groups, and the segment's events and verdict carry the rescan flag. A segment runs under one version from its start to its release.
 
-Each slot counts bound flows, evicted contexts included, and segments between start and release. A slot that is not active retires when both counts reach zero. The L1 tags of that slot are cleared at once and the L2 tags are swept, after which the slot reads as FREE and the retire interrupt is raised.
+Each slot counts bound flows, evicted contexts included, and segments between start and release. A slot that is not active retires when both counts reach zero and no parity reload for it is queued or running. The L1 tags of that slot are cleared at once and the L2 tags are swept, after which the slot reads as FREE and the retire interrupt is raised.
+
+Table memory parity
+-------------------
+
+Every on-chip RAM that holds a copy of the rule tables carries even parity. Flops (the L1 tags, the group descriptors, the profile table) and the memories that hold flow state (the context cache, the payload buffer, the match unit's pools) are not covered. The parity bits widen the RAMs, and the RAM wrappers tile the wider words as before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 37 45
+
+   * - Memory
+     - Parity bits
+     - Written by
+   * - L1 data
+     - One per 32-bit entry, 16 per line
+     - The fill of a line
+   * - Hot-row banks
+     - One per 32-bit word
+     - The COMMIT of the slot, and a reload of the row
+   * - Class RAMs
+     - One per 6-bit class field, 16 per row and slot
+     - The COMMIT of the slot, and a reload of one field
+   * - L2 tag RAMs
+     - One per way's entry (valid bit, slot and tag)
+     - An install into the way, and the reset walk and the sweep when they invalidate it
+   * - L2 data RAMs
+     - One per 32-bit entry, 16 per line
+     - An install into the way
+
+Each parity bit is generated from the write data of its own field and written only under that field's write enable. No write recomputes parity over data that it read back. A COMMIT that writes one slot's class fields, an install into one way or a sweep therefore never hides an error in the fields that it does not write.
+
+Detection and correction
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slot's tables in DRAM do not change while the slot is in use, so every covered memory holds a clean copy of DRAM and an error is corrected by reading the tables again:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Memory
+     - Checked on
+     - Correction
+   * - L1 data
+     - The word a lane reads
+     - The step is not committed. The line is invalidated and the step is handled as an L1 miss (it merges or takes an MSHR, and the line is read again from the L2), and the thread wakes with the word of the fill
+   * - L2 tag
+     - A lookup, beside the tag compare
+     - The way is treated as invalid for that lookup, so the request misses and the fill rewrites the way
+   * - L2 data
+     - The line a hit reads
+     - The way's valid bit is cleared at once, and the request goes back through the lookup as a replay entry. It misses there and merges, allocates or waits at the usual stage. Waiters are answered from the fill data, not from a read of the RAM
+   * - Hot-row bank
+     - The word a lane reads
+     - The step is not committed and returns as a loser. The row is marked invalid in that cluster, so its steps go through the L1, and the commit sequencer reloads the row
+   * - Class RAM
+     - The entry a step reads
+     - The step is not committed, and the thread waits out of the ready FIFO, as a miss that finds every MSHR busy does, while the commit sequencer reloads the entry. An entry that fails again after its reload takes the table-error path: the thread ends, the group restarts at its start state and the segment's verdict has the error flag
+
+Every L1 miss, whether a tag miss or a parity conversion, enters the MSHRs at one stage of the loop, the first at which the parity result is known. A lane therefore presents at most one miss a cycle, and a conversion merges with a tag miss to the same line as any two misses do. Waiters are always answered from the data that arrived, so a RAM bit that stays wrong costs a refetch on every use but never loops and never returns wrong data. A parity check does not lengthen the six-cycle loop or the four stages of an L2 bank.
+
+Reloads
+~~~~~~~
+
+A cluster sends a reload request (``par_reload_t``: hot row or class entry, slot, group, row, cluster, lane and byte) to the commit sequencer, which holds the requests of all clusters in one queue. The sequencer runs one reload at a time, and only while no COMMIT is running or waiting. A hot-row reload reads the lines of the row (one, two or four, as a COMMIT does) through the L2 and writes them into the table of the cluster that asked. Its last write clears the row's invalid mark. A class reload reads the class-map line that holds the byte and writes the group's field of that byte into the class RAM of the one lane that asked, which releases the threads waiting on the entry. A COMMIT written while a reload runs is accepted at once and starts when the reload has finished.
+
+A read error on a line of a reload ends it. The threads waiting on a class entry then complete their step with a table read error, and a hot row stays invalid until the next COMMIT of its slot, while the L1 serves its steps.
+
+A reload must not write a slot that is being retired or loaded again. Retirement of a slot therefore starts only when no reload for it is queued or running, a request for a slot whose retirement has started is dropped when it leaves the queue, and the slot becomes FREE only once the queue holds no request for it.
+
+Counting, capture and injection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each cluster reports its L1 data, hot-row and class errors, and each L2 bank its tag and data errors, once per cycle. A report (``par_report_t``) gives the number of failing reads that were corrected and that were not, and the first failing word by lane, then index. The control unit registers every report on arrival. The counters then add the reports of each kind through a registered adder tree. For the capture, a second register level picks the first reporting unit of each kind, and a third picks the lowest kind, so that PAR_CAPTURE takes the first error of a cycle in the order kind, unit, lane and index with no long path. The parity interrupt is set from the arrival registers.
+
+The control unit drives the armed PAR_INJECT word (``par_inject_t``) to every cluster and to the L2. The unit that writes the matching word stores its parity bit inverted and pulses its injected output in the cycle of the write, and the armed bit clears on the next clock edge. One word is written by at most one write in a cycle, so exactly one write takes each injection. You can therefore predict which read will fail and check your error handling against it. The registers, the word encoding and the outcomes of events that meet are given in the Texoma-DFA interface document under Table memory parity.
 
 Flow control
 ------------
