@@ -45,6 +45,8 @@ rtl/cluster/txd_writeback.sv
 rtl/cluster/txd_xpipe.sv
 rtl/cluster/txd_xpipe_addr.sv
 rtl/ctrl/txd_commit_seq.sv
+rtl/ctrl/txd_reload_queue.sv
+rtl/ctrl/txd_parity_log.sv
 rtl/ctrl/txd_counters.sv
 rtl/ctrl/txd_ctrl.sv
 rtl/ctrl/txd_ctrl_axil.sv

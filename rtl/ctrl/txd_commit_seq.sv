@@ -2,6 +2,7 @@
 
 module txd_commit_seq
   import txd_pkg::*;
+  import txd_regs_pkg::*;
 #(
     parameter int DRAIN_CYCLES = 8
 ) (
@@ -15,6 +16,16 @@ module txd_commit_seq
     output logic        o_busy,
     output logic        o_done,
     output logic        o_fail,
+
+    // Parity reloads
+    input  logic        i_reload_valid,
+    input  par_reload_t i_reload,
+    output logic        o_reload_pop,
+    input  slot_state_e i_slot_state [NUM_VSLOTS],
+    input  logic        i_sweeping,
+    input  logic        i_sweep_slot,
+    output logic        o_reload_busy,
+    output logic        o_reload_slot,
 
     // Context array clear
     output logic o_ctx_clear_start,
@@ -52,7 +63,8 @@ module txd_commit_seq
     SEQ_WRITE,
     SEQ_HOT,
     SEQ_DRAIN,
-    SEQ_FAIL
+    SEQ_FAIL,
+    SEQ_RELOAD
   } seq_state_e;
 
   seq_state_e                          state_r;
@@ -90,12 +102,37 @@ module txd_commit_seq
   class_t                              map_r         [NUM_GROUPS][LINE_BYTES];
   logic       [NUM_GROUPS*CLASS_W-1:0] row_classes;
 
+  logic                                commit_begin;
+  logic                                commit_slot;
+  logic                                start_wait_r;
+  logic                                start_slot_r;
+
+  logic                                reload_begin;
+  logic                                reload_keep;
+  par_reload_t                         reload_r;
+  logic       [        ROW_PART_W:0]   reload_parts;
+  logic       [        ROW_PART_W:0]   reload_parts_r;
+  logic       [        ROW_PART_W:0]   reload_issued_r;
+  logic       [        ROW_PART_W:0]   reload_answered_r;
+  logic                                reload_err_r;
+  logic                                reload_load;
+  logic                                reload_take;
+  logic                                reload_last;
+  line_addr_t                          reload_line;
+  logic                                reload_class_valid_r;
+  class_t                              reload_class_r;
+  logic                                reload_class_err_r;
+
   // Sequence the commit
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       SEQ_IDLE: begin
-        if (i_start) state_nxt = cleared_r ? SEQ_FETCH : SEQ_CLEAR;
+        if (commit_begin) begin
+          state_nxt = cleared_r ? SEQ_FETCH : SEQ_CLEAR;
+        end else if (reload_begin && reload_keep) begin
+          state_nxt = SEQ_RELOAD;
+        end
       end
       SEQ_CLEAR: begin
         if (i_ctx_clear_done) state_nxt = SEQ_FETCH;
@@ -121,7 +158,10 @@ module txd_commit_seq
         if (drain_r == DRAIN_W'(DRAIN_CYCLES)) state_nxt = SEQ_IDLE;
       end
       SEQ_FAIL: state_nxt = SEQ_IDLE;
-      default:  state_nxt = SEQ_IDLE;
+      SEQ_RELOAD: begin
+        if (reload_answered_r == reload_parts_r) state_nxt = SEQ_IDLE;
+      end
+      default: state_nxt = SEQ_IDLE;
     endcase
   end
 
@@ -138,11 +178,11 @@ module txd_commit_seq
       fail_r        <= 1'b0;
     end else begin
       state_r       <= state_nxt;
-      clear_start_r <= state_r == SEQ_IDLE && i_start && !cleared_r;
+      clear_start_r <= commit_begin && !cleared_r;
       done_r        <= state_r == SEQ_DRAIN && state_nxt == SEQ_IDLE;
       fail_r        <= state_r == SEQ_FAIL;
-      if (state_r == SEQ_IDLE && i_start) begin
-        slot_r <= i_slot;
+      if (commit_begin) begin
+        slot_r <= commit_slot;
         part_r <= '0;
       end
       if (state_r == SEQ_CLEAR && i_ctx_clear_done) begin
@@ -177,7 +217,7 @@ module txd_commit_seq
   end
 
   assign req_load = (state_r == SEQ_FETCH && issued_r != GROUP_CNT_W'(NUM_GROUPS) &&
-      (!req_valid_r || i_l2_req_ready)) || hot_load;
+      (!req_valid_r || i_l2_req_ready)) || hot_load || reload_load;
   assign req_line = i_group_desc[slot_r][issued_r[GROUP_W-1:0]].class_map[ADDR_W-1:LINE_OFFSET_W]
       + line_addr_t'(part_r);
 
@@ -191,6 +231,11 @@ module txd_commit_seq
         req_r.line  <= hot_line;
         req_r.slot  <= slot_r;
         req_r.tag   <= req_tag_t'(hot_idx_r);
+      end else if (reload_load) begin
+        req_valid_r <= 1'b1;
+        req_r.line  <= reload_line;
+        req_r.slot  <= reload_r.slot;
+        req_r.tag   <= req_tag_t'(reload_issued_r);
       end else if (req_load) begin
         req_valid_r <= 1'b1;
         req_r.line  <= req_line;
@@ -206,7 +251,7 @@ module txd_commit_seq
   assign o_l2_req = req_r;
 
   // Every request of a part has a place, so responses are always taken
-  assign o_l2_resp_ready = (state_r == SEQ_FETCH) || (state_r == SEQ_HOT);
+  assign o_l2_resp_ready = (state_r == SEQ_FETCH) || (state_r == SEQ_HOT) || (state_r == SEQ_RELOAD);
   assign resp_take = i_l2_resp_valid && (state_r == SEQ_FETCH);
   assign hot_take = i_l2_resp_valid && (state_r == SEQ_HOT);
 
@@ -245,6 +290,9 @@ module txd_commit_seq
   logic       [        ROW_PART_W-1:0] resp_part;
   group_t                              resp_group;
   addr_t                               resp_row_addr;
+  group_desc_t                         reload_gd;
+  group_desc_t                         head_gd;
+  addr_t                               reload_row_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign {hot_part, hot_row} = hot_idx_r[HOT_IDX_W-1:GROUP_W];
@@ -287,12 +335,23 @@ module txd_commit_seq
     if (!i_rst_n) begin
       hot_wr_valid_r <= 1'b0;
     end else begin
-      hot_wr_valid_r <= hot_take && !i_l2_resp.err;
+      hot_wr_valid_r <= (hot_take || (reload_take && !reload_r.is_class)) && !i_l2_resp.err;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (hot_take) begin
+    if (reload_take) begin
+      hot_wr_r.slot        <= reload_r.slot;
+      hot_wr_r.group       <= reload_r.group;
+      hot_wr_r.row         <= reload_r.row;
+      hot_wr_r.part        <= i_l2_resp.tag[ROW_PART_W-1:0];
+      hot_wr_r.key         <= reload_gd.hot_key[reload_r.row];
+      hot_wr_r.word_offset <= reload_row_addr[LINE_OFFSET_W-1:2];
+      hot_wr_r.data        <= i_l2_resp.data;
+      hot_wr_r.reload      <= 1'b1;
+      hot_wr_r.cluster     <= reload_r.cluster;
+      hot_wr_r.row_done    <= reload_last && !reload_err_r;
+    end else if (hot_take) begin
       hot_wr_r.slot        <= slot_r;
       hot_wr_r.group       <= resp_group;
       hot_wr_r.row         <= resp_row;
@@ -308,6 +367,94 @@ module txd_commit_seq
 
   assign o_hot_wr_valid = hot_wr_valid_r;
   assign o_hot_wr = hot_wr_r;
+
+  // Hold a COMMIT that arrives during a reload until the reload ends
+  assign commit_begin = state_r == SEQ_IDLE && (i_start || start_wait_r);
+  assign commit_slot = start_wait_r ? start_slot_r : i_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_wait_r <= 1'b0;
+      start_slot_r <= 1'b0;
+    end else begin
+      if (i_start && state_r != SEQ_IDLE) begin
+        start_wait_r <= 1'b1;
+        start_slot_r <= i_slot;
+      end else if (state_r == SEQ_IDLE) begin
+        start_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  // Take the queue head when idle with no COMMIT to start
+  // A request of a slot that is no longer in use, or whose retirement has
+  // begun, is popped and dropped.
+  assign reload_begin = state_r == SEQ_IDLE && !commit_begin && i_reload_valid;
+  assign reload_keep = i_slot_state[i_reload.slot] == SLOT_ACTIVE ||
+      (i_slot_state[i_reload.slot] == SLOT_RETIRING && !(i_sweeping && i_sweep_slot == i_reload.slot));
+  assign o_reload_pop = reload_begin;
+
+  // A hot row of 2^row_shift entries spans one line up to 16 entries
+  assign head_gd = i_group_desc[i_reload.slot][i_reload.group];
+  assign reload_parts = (i_reload.is_class || 32'(head_gd.row_shift) <= WORD_SEL_W) ? 'd1 :
+      (ROW_PART_W + 1)'(1) << (head_gd.row_shift - ROW_SHIFT_W'(WORD_SEL_W));
+
+  always_ff @(posedge i_clk) begin
+    if (reload_begin) begin
+      reload_r       <= i_reload;
+      reload_parts_r <= reload_parts;
+    end
+  end
+
+  // Request the row's lines, or the class map line that holds the byte
+  assign reload_gd = i_group_desc[reload_r.slot][reload_r.group];
+  assign reload_row_addr = row_part_addr(reload_gd.table_base, reload_gd.row_shift,
+                                         reload_gd.start_state, reload_gd.hot_state, reload_r.row,
+                                         reload_issued_r[ROW_PART_W-1:0]);
+  assign reload_line = reload_r.is_class ?
+      reload_gd.class_map[ADDR_W-1:LINE_OFFSET_W] + line_addr_t'(reload_r.byte_value[7:LINE_OFFSET_W]) :
+      reload_row_addr[ADDR_W-1:LINE_OFFSET_W];
+  assign reload_load = state_r == SEQ_RELOAD && reload_issued_r != reload_parts_r &&
+      (!req_valid_r || i_l2_req_ready);
+  assign reload_take = i_l2_resp_valid && (state_r == SEQ_RELOAD);
+  assign reload_last = reload_answered_r + 1'b1 == reload_parts_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reload_issued_r   <= '0;
+      reload_answered_r <= '0;
+      reload_err_r      <= 1'b0;
+    end else if (state_r != SEQ_RELOAD) begin
+      reload_issued_r   <= '0;
+      reload_answered_r <= '0;
+      reload_err_r      <= 1'b0;
+    end else begin
+      reload_issued_r   <= reload_issued_r + (ROW_PART_W + 1)'(reload_load);
+      reload_answered_r <= reload_answered_r + (ROW_PART_W + 1)'(reload_take);
+      if (reload_take && i_l2_resp.err) reload_err_r <= 1'b1;
+    end
+  end
+
+  // Pick the byte's class out of the line for the class write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reload_class_valid_r <= 1'b0;
+    end else begin
+      reload_class_valid_r <= reload_take && reload_r.is_class;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (reload_take) begin
+      reload_class_r     <= i_l2_resp.data[8*reload_r.byte_value[LINE_OFFSET_W-1:0]+:CLASS_W];
+      reload_class_err_r <= i_l2_resp.err;
+    end
+  end
+
+  // The write of the last line leaves a cycle after the state returns to idle
+  assign o_reload_busy = state_r == SEQ_RELOAD || reload_class_valid_r ||
+      (hot_wr_valid_r && hot_wr_r.reload);
+  assign o_reload_slot = reload_r.slot;
 
   // Store a line of classes, then shift one byte out per row
   always_ff @(posedge i_clk) begin
@@ -328,17 +475,30 @@ module txd_commit_seq
     end
   end
 
-  assign o_class_wr_valid = (state_r == SEQ_WRITE);
-  assign o_class_wr.slot = slot_r;
-  assign o_class_wr.row = {part_r, byte_r};
-  assign o_class_wr.classes = row_classes;
-  assign o_class_wr.group_en = '1;
-  assign o_class_wr.reload = 1'b0;
-  assign o_class_wr.err = 1'b0;
-  assign o_class_wr.cluster = '0;
-  assign o_class_wr.lane = '0;
+  // A class reload writes one field of one lane, with the value in every field
+  always_comb begin
+    o_class_wr_valid = (state_r == SEQ_WRITE) || reload_class_valid_r;
+    o_class_wr.slot = slot_r;
+    o_class_wr.row = {part_r, byte_r};
+    o_class_wr.classes = row_classes;
+    o_class_wr.group_en = '1;
+    o_class_wr.reload = 1'b0;
+    o_class_wr.err = 1'b0;
+    o_class_wr.cluster = '0;
+    o_class_wr.lane = '0;
+    if (reload_class_valid_r) begin
+      o_class_wr.slot = reload_r.slot;
+      o_class_wr.row = reload_r.byte_value;
+      o_class_wr.classes = {NUM_GROUPS{reload_class_r}};
+      o_class_wr.group_en = NUM_GROUPS'(1) << reload_r.group;
+      o_class_wr.reload = 1'b1;
+      o_class_wr.err = reload_class_err_r;
+      o_class_wr.cluster = reload_r.cluster;
+      o_class_wr.lane = reload_r.lane;
+    end
+  end
 
-  assign o_busy = (state_r != SEQ_IDLE) || done_r || fail_r;
+  assign o_busy = (state_r != SEQ_IDLE && state_r != SEQ_RELOAD) || start_wait_r || done_r || fail_r;
   assign o_done = done_r;
   assign o_fail = fail_r;
   assign o_ctx_clear_start = clear_start_r;
@@ -357,7 +517,7 @@ module txd_commit_seq
   a_resp_part :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_l2_resp_valid |-> (state_r == SEQ_FETCH && i_l2_resp.tag[GROUP_W+:PART_W] == part_r)
-                       || state_r == SEQ_HOT)
+                       || state_r == SEQ_HOT || state_r == SEQ_RELOAD)
   else $error("txd_commit_seq: L2 response outside its part");
   a_hot_answer_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -368,10 +528,24 @@ module txd_commit_seq
       answered_r <= issued_r && issued_r <= GROUP_CNT_W'(NUM_GROUPS))
   else $error("txd_commit_seq: more responses than requests");
 
-  // Start only when idle
+  // Start only when no COMMIT is in progress
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == SEQ_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy)
   else $error("txd_commit_seq: commit started while busy");
+
+  // Reloads keep to their own state and never meet a COMMIT's class rows
+  a_reload_answer_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reload_answered_r <= reload_issued_r && reload_issued_r <= reload_parts_r)
+  else $error("txd_commit_seq: more reload responses than requests");
+  a_reload_class_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reload_class_valid_r |-> state_r != SEQ_WRITE)
+  else $error("txd_commit_seq: class reload in the cycle of a COMMIT row");
+  a_reload_parts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_RELOAD |-> reload_parts_r != '0 && 32'(reload_parts_r) <= ROW_PARTS)
+  else $error("txd_commit_seq: reload with no lines or too many");
   a_clear_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ctx_clear_done |-> state_r == SEQ_CLEAR)

@@ -101,7 +101,20 @@ module txd_ctrl
     input logic           [NUM_CLUSTERS-1:0] i_cluster_no_warp,
     input logic                              i_stat_out_held,
     input logic           [    L2_BANKS-1:0] i_stat_l2_mshr_full,
-    input logic                              i_stat_tags_full
+    input logic                              i_stat_tags_full,
+
+    // Table memory parity
+    output par_inject_t                    o_par_inject,
+    input  logic        [NUM_CLUSTERS-1:0] i_par_cluster_injected,
+    input  logic                           i_par_l2_injected,
+    input  par_report_t                    i_par_l1_report      [NUM_CLUSTERS],
+    input  par_report_t                    i_par_hot_report     [NUM_CLUSTERS],
+    input  par_report_t                    i_par_class_report   [NUM_CLUSTERS],
+    input  par_report_t                    i_par_tag_report     [    L2_BANKS],
+    input  par_report_t                    i_par_data_report    [    L2_BANKS],
+    input  logic        [NUM_CLUSTERS-1:0] i_reload_valid,
+    input  par_reload_t                    i_reload             [NUM_CLUSTERS],
+    output logic        [NUM_CLUSTERS-1:0] o_reload_ready
 );
 
   localparam int CLUSTER_PAIRS = (NUM_CLUSTERS + 1) / 2;
@@ -161,6 +174,25 @@ module txd_ctrl
   cnt_inc_t                        l2_miss_part_r  [  BANK_GROUPS];
   cnt_inc_t                        l2_full_part_r  [  BANK_GROUPS];
   cnt_t                            cluster_counters[ NUM_CLUSTERS] [NUM_CLUSTER_COUNTERS];
+
+  // Parity log and reloads
+  cnt_t                            par_counters    [NUM_PAR_COUNTERS];
+  logic                            par_capture_valid;
+  par_word_t                       par_capture;
+  logic                            par_inject_done;
+  logic                            par_capture_clear;
+  logic                            par_inject_wr;
+  logic        [  AXIL_DATA_W-1:0] par_inject_data;
+  logic                            par_error;
+  logic                            reload_head_valid;
+  par_reload_t                     reload_head;
+  logic                            reload_pop;
+  logic        [   NUM_VSLOTS-1:0] reload_queued;
+  logic        [   NUM_VSLOTS-1:0] reload_pending;
+  logic                            reload_busy;
+  logic                            reload_slot;
+  logic                            sweeping;
+  logic                            sweep_slot;
 
   // Open the register port once every unit is initialized
   always_ff @(posedge i_clk) begin
@@ -228,6 +260,7 @@ module txd_ctrl
     int_set[INT_RING] = i_ext_int_set[0];
     int_set[INT_RING_ERR] = i_ext_int_set[1];
     int_set[INT_INVALID_CTX] = i_err.invalid_ctx_start;
+    int_set[INT_PARITY] = par_error;
   end
 
   txd_ctrl_regs u_regs (
@@ -261,6 +294,15 @@ module txd_ctrl
       .i_slot_segs       (slot_segs),
       .i_counters        (counters),
       .i_cluster_counters(cluster_counters),
+      .i_reload_busy     (reload_pending != '0),
+      .i_par_counters     (par_counters),
+      .i_par_capture_valid(par_capture_valid),
+      .i_par_capture      (par_capture),
+      .i_par_inject       (o_par_inject),
+      .i_par_inject_done  (par_inject_done),
+      .o_par_capture_clear(par_capture_clear),
+      .o_par_inject_wr    (par_inject_wr),
+      .o_par_inject_data  (par_inject_data),
       .i_int_set         (int_set),
       .i_err_flow_valid  (i_err.ctx_read_err),
       .i_err_flow        (i_err.ctx_read_err_flow),
@@ -292,6 +334,14 @@ module txd_ctrl
       .o_busy           (commit_busy),
       .o_done           (commit_done),
       .o_fail           (commit_fail),
+      .i_reload_valid   (reload_head_valid),
+      .i_reload         (reload_head),
+      .o_reload_pop     (reload_pop),
+      .i_slot_state     (slot_state),
+      .i_sweeping       (sweeping),
+      .i_sweep_slot     (sweep_slot),
+      .o_reload_busy    (reload_busy),
+      .o_reload_slot    (reload_slot),
       .o_ctx_clear_start(o_ctx_clear_start),
       .i_ctx_clear_done (i_ctx_clear_done),
       .o_ctx_clear_busy (ctx_clear_busy),
@@ -337,6 +387,9 @@ module txd_ctrl
       .o_l2_sweep_slot    (o_l2_sweep_slot),
       .i_l2_sweep_done    (i_l2_sweep_done),
       .o_retire           (retire),
+      .i_reload_pending   (reload_pending),
+      .o_sweeping         (sweeping),
+      .o_sweep_slot       (sweep_slot),
       .o_slot_state       (slot_state),
       .o_active_valid     (o_active_valid),
       .o_active_slot      (o_active_slot),
@@ -347,6 +400,47 @@ module txd_ctrl
   );
 
   assign o_ready = ready_r;
+
+  // Parity reload requests of the clusters
+  txd_reload_queue u_reload_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_reload_valid),
+      .i_reload    (i_reload),
+      .o_ready     (o_reload_ready),
+      .o_head_valid(reload_head_valid),
+      .o_head      (reload_head),
+      .i_pop       (reload_pop),
+      .o_queued    (reload_queued)
+  );
+
+  always_comb begin
+    for (int s = 0; s < NUM_VSLOTS; s++) begin
+      reload_pending[s] = reload_queued[s] || (reload_busy && reload_slot == 1'(s));
+    end
+  end
+
+  // Parity counters, capture and injection
+  txd_parity_log u_parity_log (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_l1_report       (i_par_l1_report),
+      .i_hot_report      (i_par_hot_report),
+      .i_class_report    (i_par_class_report),
+      .i_tag_report      (i_par_tag_report),
+      .i_data_report     (i_par_data_report),
+      .i_cluster_injected(i_par_cluster_injected),
+      .i_l2_injected     (i_par_l2_injected),
+      .i_capture_clear   (par_capture_clear),
+      .i_inject_wr       (par_inject_wr),
+      .i_inject_data     (par_inject_data),
+      .o_inject          (o_par_inject),
+      .o_inject_done     (par_inject_done),
+      .o_capture_valid   (par_capture_valid),
+      .o_capture         (par_capture),
+      .o_counters        (par_counters),
+      .o_error           (par_error)
+  );
 
   // Register the increments of every cluster and L2 bank on arrival
   always_ff @(posedge i_clk) begin
@@ -489,7 +583,7 @@ module txd_ctrl
   assign ports_closed = !o_s_axil_awready && !o_s_axil_wready && !o_s_axil_arready &&
       !o_s_axil_bvalid && !o_s_axil_rvalid && !o_l2_req_valid && !o_l2_resp_ready &&
       !o_class_wr_valid && !o_hot_wr_valid && !o_ctx_clear_start && !o_l1_clear && !o_l2_sweep && !o_irq &&
-      !o_input_open && !o_active_valid;
+      !o_input_open && !o_active_valid && !o_par_inject.armed;
   a_reset_closed :
   assert property (@(posedge i_clk) (!i_rst_n) [* 2] |-> ports_closed)
   else $error("txd_ctrl: output active in reset");
@@ -508,13 +602,23 @@ module txd_ctrl
   // One class RAM row per cycle, only while a slot loads
   a_class_wr_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_class_wr_valid |-> (o_class_wr.slot ? slot_state[1] : slot_state[0]) == SLOT_LOADING)
+      o_class_wr_valid && !o_class_wr.reload |->
+      (o_class_wr.slot ? slot_state[1] : slot_state[0]) == SLOT_LOADING)
   else $error("txd_ctrl: class RAM written for a slot that is not loading");
 
   a_hot_wr_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hot_wr_valid |-> (o_hot_wr.slot ? slot_state[1] : slot_state[0]) == SLOT_LOADING)
+      o_hot_wr_valid && !o_hot_wr.reload |->
+      (o_hot_wr.slot ? slot_state[1] : slot_state[0]) == SLOT_LOADING)
   else $error("txd_ctrl: hot rows written for a slot that is not loading");
+
+  // Reloads write only a slot in use, and never one whose retirement has begun
+  a_reload_wr_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_class_wr_valid && o_class_wr.reload) || (o_hot_wr_valid && o_hot_wr.reload) |->
+      !(sweeping && sweep_slot == reload_slot) &&
+      (reload_slot ? slot_state[1] : slot_state[0]) inside {SLOT_ACTIVE, SLOT_RETIRING})
+  else $error("txd_ctrl: reload written for a slot that is not in use");
 `endif
 
 endmodule

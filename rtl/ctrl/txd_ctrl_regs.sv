@@ -41,6 +41,17 @@ module txd_ctrl_regs
     input seg_cnt_t    i_slot_segs       [  NUM_VSLOTS],
     input cnt_t        i_counters        [NUM_COUNTERS],
     input cnt_t        i_cluster_counters[NUM_CLUSTERS][NUM_CLUSTER_COUNTERS],
+    input logic        i_reload_busy,
+
+    // Table memory parity
+    input  cnt_t                   i_par_counters     [NUM_PAR_COUNTERS],
+    input  logic                   i_par_capture_valid,
+    input  par_word_t              i_par_capture,
+    input  par_inject_t            i_par_inject,
+    input  logic                   i_par_inject_done,
+    output logic                   o_par_capture_clear,
+    output logic                   o_par_inject_wr,
+    output logic [AXIL_DATA_W-1:0] o_par_inject_data,
 
     // Interrupt sources
     input logic     [NUM_INTS-1:0] i_int_set,
@@ -86,7 +97,8 @@ module txd_ctrl_regs
     AREA_CLUSTER_COUNTER,
     AREA_GROUP,
     AREA_PROFILE,
-    AREA_EXT
+    AREA_EXT,
+    AREA_PAR_COUNTER
   } area_e;
 
   typedef struct packed {
@@ -111,6 +123,8 @@ module txd_ctrl_regs
       d.area = AREA_BLOCK;
     end else if (addr[AW-1:EXT_REGION_W] == REG_EXT_BASE[AW-1:EXT_REGION_W]) begin
       d.area = AREA_EXT;
+    end else if (addr[AW-1:BLOCK_REGION_W] == REG_PCNT_BASE[AW-1:BLOCK_REGION_W]) begin
+      if (32'(addr[BLOCK_REGION_W-1:2]) < NUM_PAR_COUNTERS) d.area = AREA_PAR_COUNTER;
     end else if (addr[AW-1:BLOCK_REGION_W] == REG_CNT_BASE[AW-1:BLOCK_REGION_W]) begin
       if (addr[AW-1:CCNT_REGION_W] == REG_CCNT_BASE[AW-1:CCNT_REGION_W]) begin
         d.area = AREA_CLUSTER_COUNTER;
@@ -137,6 +151,9 @@ module txd_ctrl_regs
   logic                        flow_adj_ok;
   logic                        ctx_flows_ok;
   logic                        profile_ok;
+  reg_word_t                   inject_image;
+  reg_word_t                   inject_merged;
+  logic                        inject_ok;
 
   reg_word_t                   group_word;
   reg_word_t                   profile_word;
@@ -178,6 +195,17 @@ module txd_ctrl_regs
   assign profile_ok = !i_wr_strb[PROFILE_COUNT_LSB/8] ||
       (32'(i_wr_data[PROFILE_COUNT_LSB+:3]) <= MAX_FLOW_GROUPS);
 
+  // An injection is armed only from the disarmed state, and only for a kind that exists
+  always_comb begin
+    inject_image = '0;
+    inject_image[PAR_WORD_BITS-1:0] = i_par_inject.word;
+    inject_image[PAR_INJECT_DONE] = i_par_inject_done;
+    inject_image[PAR_INJECT_ARMED] = i_par_inject.armed;
+  end
+  assign inject_merged = merge(inject_image, i_wr_data, i_wr_strb);
+  assign inject_ok = !inject_merged[PAR_INJECT_ARMED] ||
+      (!i_par_inject.armed && 32'(inject_merged[PAR_KIND_LSB+:3]) < PAR_KINDS);
+
   // Decide whether the write is taken
   always_comb begin
     wr_ok = 1'b0;
@@ -186,6 +214,8 @@ module txd_ctrl_regs
         case (wr_dec.word)
           REG_COMMIT: wr_ok = commit_ok;
           REG_INT_STATUS, REG_INT_ENABLE, REG_BYTE_LIMIT, REG_WARP_CTRL: wr_ok = 1'b1;
+          REG_PAR_CAPTURE: wr_ok = 1'b1;
+          REG_PAR_INJECT: wr_ok = inject_ok;
           REG_CTX_BASE_LO, REG_CTX_BASE_HI: wr_ok = !ctx_locked_r;
           REG_CTX_FLOWS: wr_ok = !ctx_locked_r && ctx_flows_ok;
           REG_FLOW_ADJ: wr_ok = flow_adj_ok;
@@ -283,6 +313,13 @@ module txd_ctrl_regs
       .o_profile     (o_profile)
   );
 
+  // Parity capture clear and injection writes
+  assign o_par_capture_clear = i_wr_valid && wr_dec.area == AREA_BLOCK &&
+      wr_dec.word == REG_PAR_CAPTURE && i_wr_strb[PAR_CAPTURE_VALID/8] && i_wr_data[PAR_CAPTURE_VALID];
+  assign o_par_inject_wr = i_wr_valid && wr_ok && wr_dec.area == AREA_BLOCK &&
+      wr_dec.word == REG_PAR_INJECT;
+  assign o_par_inject_data = inject_merged;
+
   // Interrupt status
   always_comb begin
     int_set = i_int_set;
@@ -348,6 +385,7 @@ module txd_ctrl_regs
             rd_word[ST_INPUT_OPEN]     = i_input_open;
             rd_word[ST_COMMIT_ERR]     = commit_err_r;
             rd_word[ST_CTX_CLEAR_BUSY] = i_ctx_clear_busy;
+            rd_word[ST_RELOAD_BUSY]    = i_reload_busy;
           end
           REG_EPOCH:       rd_word[EPOCH_W-1:0] = i_epoch;
           REG_SLOT_EPOCH:  rd_word = {i_slot_epoch[1], i_slot_epoch[0]};
@@ -371,6 +409,11 @@ module txd_ctrl_regs
           REG_SLOT1_FLOWS: rd_word[FLOW_CNT_W-1:0] = i_slot_flows[1];
           REG_SLOT0_SEGS:  rd_word[SEG_CNT_W-1:0] = i_slot_segs[0];
           REG_SLOT1_SEGS:  rd_word[SEG_CNT_W-1:0] = i_slot_segs[1];
+          REG_PAR_CAPTURE: begin
+            rd_word[PAR_WORD_BITS-1:0]  = i_par_capture;
+            rd_word[PAR_CAPTURE_VALID] = i_par_capture_valid;
+          end
+          REG_PAR_INJECT:  rd_word = inject_image;
           default:         rd_mapped = 1'b0;
         endcase
       end
@@ -389,6 +432,11 @@ module txd_ctrl_regs
               rd_word = i_cluster_counters[c][k];
             end
           end
+        end
+      end
+      AREA_PAR_COUNTER: begin
+        for (int n = 0; n < NUM_PAR_COUNTERS; n++) begin
+          if (i_rd_addr[BLOCK_REGION_W-1:2] == 6'(n)) rd_word = i_par_counters[n];
         end
       end
       AREA_GROUP: rd_word = group_word;

@@ -29,6 +29,11 @@ module txd_version_mgr
     input  logic i_l2_sweep_done,
     output logic o_retire,
 
+    // Parity reloads hold a slot's retirement
+    input  logic [NUM_VSLOTS-1:0] i_reload_pending,
+    output logic                  o_sweeping,
+    output logic                  o_sweep_slot,
+
     // State
     output slot_state_e o_slot_state  [NUM_VSLOTS],
     output logic        o_active_valid,
@@ -57,6 +62,8 @@ module txd_version_mgr
   seg_cnt_t                     segs_nxt       [NUM_VSLOTS];
 
   logic                         sweeping_r;
+  logic                         swept_r;
+  logic                         retire_end;
   logic                         sweep_slot_r;
   logic                         l1_clear_r;
   logic                         l2_sweep_r;
@@ -99,15 +106,20 @@ module txd_version_mgr
   end
 
   // Retire the slot that is not active once it is idle
+  // A parity reload of the slot must not fetch into the L2 behind the sweep,
+  // so the sweep waits for the slot's reloads, and the slot turns FREE only
+  // once the requests that arrived meanwhile have been dropped.
   assign retire_slot = !active_slot_r;
   assign retire_start = active_valid_r && !sweeping_r &&
       state_r[retire_slot] == SLOT_RETIRING &&
       flows_r[retire_slot] == '0 && segs_r[retire_slot] == '0 &&
-      !flow_inc[retire_slot] && !seg_inc[retire_slot];
+      !flow_inc[retire_slot] && !seg_inc[retire_slot] && !i_reload_pending[retire_slot];
+  assign retire_end = sweeping_r && (swept_r || i_l2_sweep_done) && !i_reload_pending[sweep_slot_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweeping_r   <= 1'b0;
+      swept_r      <= 1'b0;
       sweep_slot_r <= 1'b0;
       l1_clear_r   <= 1'b0;
       l2_sweep_r   <= 1'b0;
@@ -115,12 +127,18 @@ module txd_version_mgr
     end else begin
       l1_clear_r <= retire_start;
       l2_sweep_r <= retire_start;
-      retire_r   <= sweeping_r && i_l2_sweep_done;
+      retire_r   <= retire_end;
       if (retire_start) begin
         sweeping_r   <= 1'b1;
         sweep_slot_r <= retire_slot;
-      end else if (i_l2_sweep_done) begin
+      end else if (retire_end) begin
         sweeping_r <= 1'b0;
+      end
+      if (sweeping_r && i_l2_sweep_done) begin
+        swept_r <= 1'b1;
+      end
+      if (retire_end) begin
+        swept_r <= 1'b0;
       end
     end
   end
@@ -154,7 +172,7 @@ module txd_version_mgr
       if (i_commit_fail) begin
         state_r[loading_slot_r] <= SLOT_FREE;
       end
-      if (sweeping_r && i_l2_sweep_done) begin
+      if (retire_end) begin
         state_r[sweep_slot_r] <= SLOT_FREE;
       end
     end
@@ -165,6 +183,8 @@ module txd_version_mgr
   assign o_l2_sweep = l2_sweep_r;
   assign o_l2_sweep_slot = sweep_slot_r;
   assign o_retire = retire_r;
+  assign o_sweeping = sweeping_r;
+  assign o_sweep_slot = sweep_slot_r;
   assign o_slot_state = state_r;
   assign o_active_valid = active_valid_r;
   assign o_active_slot = active_slot_r;
@@ -237,7 +257,7 @@ module txd_version_mgr
       (state1 == SLOT_FREE || state1 == SLOT_LOADING) |-> flows1 == '0 && segs1 == '0)
   else $error("txd_version_mgr: slot 1 holds flows while free");
   a_sweep_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_l2_sweep_done |-> sweeping_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_l2_sweep_done |-> sweeping_r && !swept_r)
   else $error("txd_version_mgr: sweep done with no sweep running");
 `endif
 

@@ -150,6 +150,19 @@ module txd_core
   logic [7:0] cluster_hot_hits[NUM_CLUSTERS];
   logic [NUM_CLUSTERS-1:0] cluster_no_warp;
 
+  // Table memory parity
+  par_inject_t par_inject;
+  logic [NUM_CLUSTERS-1:0] par_cluster_injected;
+  logic par_l2_injected;
+  par_report_t par_l1_report[NUM_CLUSTERS];
+  par_report_t par_hot_report[NUM_CLUSTERS];
+  par_report_t par_class_report[NUM_CLUSTERS];
+  par_report_t par_tag_report[L2_BANKS];
+  par_report_t par_data_report[L2_BANKS];
+  logic [NUM_CLUSTERS-1:0] reload_valid;
+  par_reload_t reload[NUM_CLUSTERS];
+  logic [NUM_CLUSTERS-1:0] reload_ready;
+
   // Init
   logic ingress_init_done;
   logic fcm_init_done;
@@ -508,6 +521,23 @@ module txd_core
     );
   end
 
+  // Parity outputs of units built without parity read as quiet
+  always_comb begin
+    par_cluster_injected = '0;
+    par_l2_injected = 1'b0;
+    reload_valid = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      par_l1_report[c] = '0;
+      par_hot_report[c] = '0;
+      par_class_report[c] = '0;
+      reload[c] = '0;
+    end
+    for (int b = 0; b < L2_BANKS; b++) begin
+      par_tag_report[b]  = '0;
+      par_data_report[b] = '0;
+    end
+  end
+
   // Match unit
   txd_match u_match (
       .i_clk              (i_clk),
@@ -727,7 +757,18 @@ module txd_core
       .i_cluster_no_warp   (cluster_no_warp),
       .i_stat_out_held     (i_stat_out_held),
       .i_stat_l2_mshr_full (stat_l2_mshr_full),
-      .i_stat_tags_full    (stat_tags_full)
+      .i_stat_tags_full    (stat_tags_full),
+      .o_par_inject          (par_inject),
+      .i_par_cluster_injected(par_cluster_injected),
+      .i_par_l2_injected     (par_l2_injected),
+      .i_par_l1_report       (par_l1_report),
+      .i_par_hot_report      (par_hot_report),
+      .i_par_class_report    (par_class_report),
+      .i_par_tag_report      (par_tag_report),
+      .i_par_data_report     (par_data_report),
+      .i_reload_valid        (reload_valid),
+      .i_reload              (reload),
+      .o_reload_ready        (reload_ready)
   );
 
 `ifndef SYNTHESIS
