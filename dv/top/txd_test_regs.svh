@@ -149,6 +149,64 @@ class txd_test_regs;
     return REG_PROFILE_BASE + 16'(slot * PROFILE_SLOT_STRIDE + 4 * profile);
   endfunction
 
+  // PAR_INJECT word fields, refusals and cancel, and PAR_CAPTURE writes, before any COMMIT
+  // The armed words name cluster 7, which no build has, so no write can take them.
+  task check_parity_regs();
+    logic [31:0] word;
+    logic [31:0] armed_word;
+    logic [ 1:0] resp;
+    image[REG_PAR_INJECT] = 32'h0;
+    rw_mask[REG_PAR_INJECT] = 32'h07FF_FFFF;
+    for (int i = 0; i < 12; i++) begin
+      logic [31:0] data = $urandom() & 32'h7FFF_FFFF;
+      logic [ 3:0] strb = 4'($urandom_range(15));
+      write_strb(REG_PAR_INJECT, data, strb, resp);
+      expect_resp(resp, 2'b00, "PAR_INJECT write with armed clear");
+      image[REG_PAR_INJECT] = merge(image[REG_PAR_INJECT], data, strb) & rw_mask[REG_PAR_INJECT];
+      expect_value(REG_PAR_INJECT, '1, image[REG_PAR_INJECT], $sformatf(
+                   "PAR_INJECT after a write of 0x%08h, strobes %b", data, strb));
+    end
+    word = image[REG_PAR_INJECT];
+
+    // Kinds 5 to 7 cannot be armed
+    for (int k = 5; k < 8; k++) begin
+      expect_refused(REG_PAR_INJECT, 32'h8000_0000 | (32'(k) << PAR_KIND_LSB), '1, word, $sformatf(
+                     "PAR_INJECT armed with kind %0d", k));
+    end
+
+    // Arm a class word of cluster 7, lane 3, slot 1, group 5, byte 0x41
+    armed_word = (32'(PAR_CLASS) << PAR_KIND_LSB) | (32'd7 << PAR_UNIT_LSB) | (32'd3 << PAR_LANE_LSB) | 32'h1541;
+    write_strb(REG_PAR_INJECT, 32'h8000_0000 | armed_word, 4'hF, resp);
+    expect_resp(resp, 2'b00, "PAR_INJECT armed");
+    expect_value(REG_PAR_INJECT, '1, 32'h8000_0000 | armed_word, "PAR_INJECT armed");
+    env.clocks(50);
+    expect_value(REG_PAR_INJECT, '1, 32'h8000_0000 | armed_word, "PAR_INJECT armed on a cluster the build lacks");
+
+    // While armed, a write that leaves armed set is refused, whatever its strobes
+    expect_refused(REG_PAR_INJECT, 32'h8000_0000 | (32'(PAR_L1_DATA) << PAR_KIND_LSB), '1,
+                   32'h8000_0000 | armed_word, "PAR_INJECT armed again");
+    write_strb(REG_PAR_INJECT, 32'h0000_1234, 4'b0011, resp);
+    expect_resp(resp, 2'b10, "PAR_INJECT index write while armed");
+    expect_reg_err(1'b1, "PAR_INJECT index write while armed");
+    expect_value(REG_PAR_INJECT, '1, 32'h8000_0000 | armed_word, "PAR_INJECT after an index write while armed");
+
+    // A write with armed clear cancels and takes the new word
+    write_strb(REG_PAR_INJECT, 32'h0200_0042, 4'hF, resp);
+    expect_resp(resp, 2'b00, "PAR_INJECT cancel");
+    expect_reg_err(1'b0, "PAR_INJECT cancel");
+    expect_value(REG_PAR_INJECT, '1, 32'h0200_0042, "PAR_INJECT after a cancel");
+    env.reg_write(REG_PAR_INJECT, 32'h0);
+
+    // PAR_CAPTURE takes any write and stays clear with no error found
+    write_strb(REG_PAR_CAPTURE, 32'hFFFF_FFFF, 4'hF, resp);
+    expect_resp(resp, 2'b00, "PAR_CAPTURE write of ones");
+    write_strb(REG_PAR_CAPTURE, 32'h7FFF_FFFF, 4'hF, resp);
+    expect_resp(resp, 2'b00, "PAR_CAPTURE write without valid");
+    expect_value(REG_PAR_CAPTURE, '1, 32'h0, "PAR_CAPTURE after writes");
+    expect_value(REG_INT_STATUS, 32'h1 << INT_PARITY, 32'h0, "INT_STATUS.parity with no error found");
+    expect_reg_err(1'b0, "PAR_CAPTURE writes");
+  endtask
+
   task run_regs_access();
     logic [31:0] data;
     logic [31:0] config_value;
@@ -156,12 +214,13 @@ class txd_test_regs;
     logic [15:0] addr;
     logic [15:0] unmapped[] = '{
         16'h003C,
-        16'h0050,
+        16'h0058,
         16'h00FC,
         16'h0174,
         16'h0178,
         16'h017C,
-        16'h0300,
+        16'h0328,
+        16'h03FC,
         16'h0FFC,
         16'h1800,
         16'h2200,
@@ -175,11 +234,13 @@ class txd_test_regs;
     config_value = {8'($clog2(CTX_ENTRIES)), 8'($clog2(L2_BANK_BYTES)), 8'(NUM_LANES), 8'(NUM_CLUSTERS)};
     expect_value(REG_ID, '1, 32'h5458_4401, "ID");
     expect_value(REG_CONFIG, '1, config_value, "CONFIG");
-    expect_value(REG_STATUS, 32'h7FF, 32'h1, "STATUS after reset");
+    expect_value(REG_STATUS, 32'hFFF, 32'h1, "STATUS after reset");
     expect_value(REG_EPOCH, 32'hFFFF, 32'h0, "EPOCH after reset");
     expect_value(REG_SLOT_EPOCH, '1, 32'h0, "SLOT_EPOCH after reset");
-    expect_value(REG_INT_STATUS, 32'hFFF, 32'h0, "INT_STATUS after reset");
-    expect_value(REG_INT_ENABLE, 32'hFFF, 32'h0, "INT_ENABLE after reset");
+    expect_value(REG_INT_STATUS, 32'h1FFF, 32'h0, "INT_STATUS after reset");
+    expect_value(REG_INT_ENABLE, 32'h1FFF, 32'h0, "INT_ENABLE after reset");
+    expect_value(REG_PAR_CAPTURE, '1, 32'h0, "PAR_CAPTURE after reset");
+    expect_value(REG_PAR_INJECT, '1, 32'h0, "PAR_INJECT after reset");
     expect_value(REG_BYTE_LIMIT, '1, 32'h0010_0000, "BYTE_LIMIT after reset");
     expect_value(REG_WARP_CTRL, 32'hFFFF_003F, 32'h0100_0018, "WARP_CTRL after reset");
     expect_value(REG_CTX_BASE_LO, '1, 32'h0, "CTX_BASE_LO after reset");
@@ -203,6 +264,11 @@ class txd_test_regs;
         expect_value(REG_CCNT_BASE + 16'(32 * c + 4 * k), '1, 32'h0, $sformatf("CCNT[%0d][%0d] after reset", c, k));
       end
     end
+    for (int m = 0; m < 5; m++) begin
+      for (int u = 0; u < 2; u++) begin
+        expect_value(REG_PCNT_BASE + 16'(8 * m + 4 * u), '1, 32'h0, $sformatf("PCNT[%0d][%0d] after reset", m, u));
+      end
+    end
 
     // Group descriptors and profiles of both slots after reset
     for (int s = 0; s < 2; s++) begin
@@ -220,8 +286,8 @@ class txd_test_regs;
     // Interrupt enables and the interrupt line
     expect_reg_err(1'b0, "before any refused access");
     env.reg_write(REG_INT_ENABLE, 32'h1 << INT_REG_ERR);
-    env.axil.read(16'h0050, data, resp);
-    expect_resp(resp, 2'b10, "read of 0x0050");
+    env.axil.read(16'h0058, data, resp);
+    expect_resp(resp, 2'b10, "read of 0x0058");
     env.clocks(2);
     checks++;
     if (env.sys.irq !== 1'b1) tb_error("o_irq low with reg_err set and enabled");
@@ -229,18 +295,18 @@ class txd_test_regs;
     // Write-one-to-clear: zeros and unstrobed bytes leave the bit set
     write_strb(REG_INT_STATUS, 32'h0, 4'hF, resp);
     expect_resp(resp, 2'b00, "INT_STATUS write of zeros");
-    expect_value(REG_INT_STATUS, 32'hFFF, 32'h1 << INT_REG_ERR, "INT_STATUS after a write of zeros");
+    expect_value(REG_INT_STATUS, 32'h1FFF, 32'h1 << INT_REG_ERR, "INT_STATUS after a write of zeros");
     write_strb(REG_INT_STATUS, 32'hFFFF_FFFF, 4'b1101, resp);
-    expect_value(REG_INT_STATUS, 32'hFFF, 32'h1 << INT_REG_ERR, "INT_STATUS after a write without byte 1");
+    expect_value(REG_INT_STATUS, 32'h1FFF, 32'h1 << INT_REG_ERR, "INT_STATUS after a write without byte 1");
     write_strb(REG_INT_STATUS, 32'h1 << INT_REG_ERR, 4'b0010, resp);
-    expect_value(REG_INT_STATUS, 32'hFFF, 32'h0, "INT_STATUS after a write of one");
+    expect_value(REG_INT_STATUS, 32'h1FFF, 32'h0, "INT_STATUS after a write of one");
     env.clocks(2);
     checks++;
     if (env.sys.irq !== 1'b0) tb_error("o_irq high after reg_err was cleared");
 
     // Read-write block registers under random strobes
     image[REG_INT_ENABLE] = 32'h1 << INT_REG_ERR;
-    rw_mask[REG_INT_ENABLE] = 32'hFFF;
+    rw_mask[REG_INT_ENABLE] = 32'h1FFF;
     image[REG_BYTE_LIMIT] = 32'h0010_0000;
     rw_mask[REG_BYTE_LIMIT] = 32'hFFFF_FFFF;
     image[REG_WARP_CTRL] = 32'h0100_0018;
@@ -273,6 +339,11 @@ class txd_test_regs;
     expect_refused(REG_CNT_BASE + 16'(4 * CNT_SEG_IN), 32'h7, '1, 32'h0, "CNT[0]");
     expect_refused(REG_CCNT_BASE + 16'(4 * CCNT_STEPS), 32'h7, '1, 32'h0, "CCNT[0][0]");
     expect_refused(REG_CCNT_BASE + 16'(32 * 3 + 4 * 7), 32'h7, '1, 32'h0, "CCNT[3][7]");
+    expect_refused(REG_PCNT_BASE, 32'h7, '1, 32'h0, "PCNT[0][0]");
+    expect_refused(REG_PCNT_BASE + 16'h24, 32'h7, '1, 32'h0, "PCNT[4][1]");
+
+    // Parity capture and injection registers
+    check_parity_regs();
 
     // FLOW_ADJ is refused while the slot's count is zero
     write_strb(REG_FLOW_ADJ, 32'h0, 4'hF, resp);
@@ -331,7 +402,7 @@ class txd_test_regs;
 
     // Commit the case into slot 0
     env.program_and_commit();
-    expect_value(REG_STATUS, 32'h7FF, 32'h1 | 32'h2 | (32'(SLOT_ACTIVE) << ST_SLOT0_STATE) | (32'h1 << ST_INPUT_OPEN),
+    expect_value(REG_STATUS, 32'hFFF, 32'h1 | 32'h2 | (32'(SLOT_ACTIVE) << ST_SLOT0_STATE) | (32'h1 << ST_INPUT_OPEN),
                  "STATUS after the first COMMIT");
     expect_value(REG_EPOCH, 32'hFFFF, 32'h1, "EPOCH after the first COMMIT");
     expect_value(REG_SLOT_EPOCH, '1, 32'h1, "SLOT_EPOCH after the first COMMIT");
