@@ -442,13 +442,23 @@ package txd_pkg;
   } win_resp_t;
 
   // Class RAM row write, commit sequencer to every lane
+  // A COMMIT writes every group of the row in every lane. A reload writes the
+  // one group that group_en names, in one lane of one cluster, and a reload
+  // whose line read failed (err) writes nothing and ends the waiting steps.
   typedef struct packed {
     logic                            slot;
     logic [7:0]                      row;
     logic [NUM_GROUPS*CLASS_W-1:0]   classes;
+    logic [NUM_GROUPS-1:0]           group_en;
+    logic                            reload;
+    logic                            err;
+    cluster_t                        cluster;
+    lane_t                           lane;
   } class_wr_t;
 
   // Hot-row line write, commit sequencer to every cluster
+  // A reload is taken by the named cluster only. row_done marks the last
+  // write of a row, which clears the row's invalid mark.
   typedef struct packed {
     logic                   slot;
     group_t                 group;
@@ -457,6 +467,9 @@ package txd_pkg;
     class_t                 key;
     logic [WORD_SEL_W-1:0]  word_offset;
     line_t                  data;
+    logic                   reload;
+    cluster_t               cluster;
+    logic                   row_done;
   } hot_wr_t;
 
   // Version accounting pulses, context manager and egress to control
@@ -515,6 +528,60 @@ package txd_pkg;
     class_part = addr_t'(cls) << 2;
     return base | state_part | class_part;
   endfunction
+
+  // Table memory parity: kinds in the capture order
+  typedef enum logic [2:0] {
+    PAR_L1_DATA = 3'd0,
+    PAR_HOT_ROW = 3'd1,
+    PAR_CLASS   = 3'd2,
+    PAR_L2_TAG  = 3'd3,
+    PAR_L2_DATA = 3'd4
+  } par_kind_e;
+
+  localparam int PAR_KINDS = 5;
+  localparam int PAR_UNIT_W = 3;
+  localparam int PAR_LANE_W = 5;
+  localparam int PAR_INDEX_W = 16;
+  localparam int PAR_COUNT_W = 6;
+
+  // Word of a kind: the instance (cluster or L2 bank, lane) and the index
+  //   L1 data  unit = cluster, lane = 0,   index = {L1 bank, RAM word, entry}
+  //   hot row  unit = cluster, lane = 0,   index = {hot bank, row address}
+  //   class    unit = cluster, lane,       index = {slot, group, byte}
+  //   L2 tag   unit = L2 bank, lane = 0,   index = {set, way}
+  //   L2 data  unit = L2 bank, lane = 0,   index = {set, way, entry}
+  typedef struct packed {
+    par_kind_e               kind;
+    logic [PAR_UNIT_W-1:0]   unit;
+    logic [PAR_LANE_W-1:0]   lane;
+    logic [PAR_INDEX_W-1:0]  index;
+  } par_word_t;
+
+  // Injection request, broadcast by the control unit while armed
+  typedef struct packed {
+    logic      armed;
+    par_word_t word;
+  } par_inject_t;
+
+  // Errors of one kind and instance in one cycle: how many failing reads, and
+  // the first of them by lane, then index
+  typedef struct packed {
+    logic [PAR_COUNT_W-1:0] corrected;
+    logic [PAR_COUNT_W-1:0] uncorrected;
+    logic                   first_valid;
+    par_word_t              first;
+  } par_report_t;
+
+  // Reload of a hot row or a class entry that failed its parity check
+  typedef struct packed {
+    logic                  is_class;
+    logic                  slot;
+    group_t                group;
+    hot_row_t              row;
+    cluster_t              cluster;
+    lane_t                 lane;
+    logic [7:0]            byte_value;
+  } par_reload_t;
 
   // Hot-row bank of a class
   // L2 bank of a line: an XOR fold of the line address
