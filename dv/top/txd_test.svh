@@ -454,7 +454,7 @@ class txd_test;
     env.expect_reg(REG_STATUS, 32'h7FE, 32'h0, "STATUS before COMMIT");
 
     // Refused accesses
-    env.reg_read(16'h0050, data, 2'b10);
+    env.reg_read(16'h0058, data, 2'b10);
     env.expect_reg(REG_INT_STATUS, 32'h1 << INT_REG_ERR, 32'h1 << INT_REG_ERR, "reg_err after an unmapped read");
     env.reg_write(REG_INT_STATUS, 32'h1 << INT_REG_ERR);
     env.expect_reg(REG_INT_STATUS, 32'h1 << INT_REG_ERR, 32'h0, "reg_err after clear");

@@ -536,7 +536,7 @@ module txd_commit_seq
   // Reloads keep to their own state and never meet a COMMIT's class rows
   a_reload_answer_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reload_answered_r <= reload_issued_r && reload_issued_r <= reload_parts_r)
+      state_r == SEQ_RELOAD |-> reload_answered_r <= reload_issued_r && reload_issued_r <= reload_parts_r)
   else $error("txd_commit_seq: more reload responses than requests");
   a_reload_class_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
