@@ -63,7 +63,17 @@ module txd_cluster
     /* verilator lint_on UNUSEDSIGNAL */
     output logic    o_report_end,
     output seg_id_t o_report_seg,
-    output gidx_t   o_report_gidx
+    output gidx_t   o_report_gidx,
+
+    // Table memory parity
+    input  par_inject_t i_par_inject,
+    output logic        o_par_injected,
+    output par_report_t o_par_l1_report,
+    output par_report_t o_par_hot_report,
+    output par_report_t o_par_class_report,
+    output logic        o_reload_valid,
+    output par_reload_t o_reload,
+    input  logic        i_reload_ready
 );
 
   // Open the inputs one cycle after reset
@@ -196,6 +206,39 @@ module txd_cluster
   logic      [   NUM_LANES-1:0] hot_served_r;
   word_t                        hot_word          [ NUM_LANES];
 
+  // Table memory parity
+  logic                         inject_done_r;
+  logic                         inject_here;
+  logic                         l1_inject;
+  logic                         l1_injected;
+  logic                         hot_inject;
+  logic                         hot_injected;
+  logic      [  NUM_GROUPS-1:0] class_flip        [ NUM_LANES];
+  logic                         class_flip_any;
+  logic      [   NUM_LANES-1:0] issue_cls_hold;
+  logic      [   NUM_LANES-1:0] issue_cls_fail;
+  logic      [   NUM_LANES-1:0] class_err;
+  logic      [   NUM_LANES-1:0] class_fail;
+  logic      [ PAR_INDEX_W-1:0] class_index       [ NUM_LANES];
+  logic      [   NUM_LANES-1:0] class_wait;
+  logic      [   NUM_LANES-1:0] class_reload_valid;
+  logic      [ PAR_INDEX_W-1:0] class_reload_index[ NUM_LANES];
+  logic      [   NUM_LANES-1:0] class_reload_take;
+  logic      [   NUM_LANES-1:0] hot_err;
+  logic      [   HOT_DEPTH-1:0] hot_invalid;
+  logic      [   HOT_DEPTH-1:0] hot_reload_req;
+  logic                         hot_reload_take;
+  hot_addr_t                    hot_reload_addr;
+  par_report_t                  l1_report;
+  par_report_t                  hot_report;
+  par_report_t                  class_report;
+  logic                         reload_valid_r;
+  par_reload_t                  reload_r;
+  logic                         reload_load;
+  logic                         reload_hot_any;
+  logic                         reload_class_any;
+  lane_t                        reload_lane;
+
   logic      [             7:0] stat_losers;
   logic      [             7:0] stat_misses;
   logic                         stat_mshr_full;
@@ -227,7 +270,7 @@ module txd_cluster
         .i_s5_to_fetch     (s5_to_fetch[l]),
         .i_s5_to_ending    (s5_to_ending[l]),
         .i_s5_to_held      (s5_to_held[l]),
-        .i_hold_release    (mshr_avail),
+        .i_hold_release    (mshr_avail && !class_wait[l]),
         .i_s5_reserve_set  (s5_reserve_set[l]),
         .i_s5_marker       (s5_marker[l]),
         .i_s6_valid        (s6_valid[l] && !fold[l]),
@@ -263,6 +306,14 @@ module txd_cluster
         .i_create           (i_create),
         .i_class_wr_valid   (i_class_wr_valid),
         .i_class_wr         (i_class_wr),
+        .i_class_flip       (class_flip[l]),
+        .o_class_err        (class_err[l]),
+        .o_class_fail       (class_fail[l]),
+        .o_class_index      (class_index[l]),
+        .o_class_wait       (class_wait[l]),
+        .o_class_reload_valid(class_reload_valid[l]),
+        .o_class_reload_index(class_reload_index[l]),
+        .i_class_reload_take(class_reload_take[l]),
         .i_pick_valid       (pick_valid[l] && !pick_again[l]),
         .i_pick_again       (pick_again[l]),
         .i_pick_entry       (pick_entry[l]),
@@ -270,6 +321,8 @@ module txd_cluster
         .o_s0_valid         (s0_valid[l]),
         .o_s0_issue         (s0_issue[l]),
         .o_issue_cls        (issue_cls[l]),
+        .o_issue_cls_hold   (issue_cls_hold[l]),
+        .o_issue_cls_fail   (issue_cls_fail[l]),
         .o_issue_valid      (issue_valid[l]),
         .o_issue_last_byte  (issue_last_byte[l]),
         .o_issue_window_last(issue_window_last[l]),
@@ -404,7 +457,9 @@ module txd_cluster
   end
 
   // Hot-row table
-  txd_hot_table u_hot (
+  txd_hot_table #(
+      .CLUSTER_ID(CLUSTER_ID)
+  ) u_hot (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_valid   (hot_req_valid),
@@ -413,7 +468,16 @@ module txd_cluster
       .o_served  (hot_served),
       .o_word    (hot_word),
       .i_wr_valid(i_hot_wr_valid),
-      .i_wr      (i_hot_wr)
+      .i_wr      (i_hot_wr),
+      .i_inject  (hot_inject),
+      .i_inject_index(i_par_inject.word.index),
+      .o_injected(hot_injected),
+      .o_err     (hot_err),
+      .o_invalid (hot_invalid),
+      .o_reload_req(hot_reload_req),
+      .i_reload_take(hot_reload_take),
+      .i_reload_addr(hot_reload_addr),
+      .o_par_report(hot_report)
   );
 
   // Transition pipeline, L1 and miss handling
@@ -425,12 +489,16 @@ module txd_cluster
       .i_s0_valid       (s0_valid),
       .i_s0_issue       (s0_issue),
       .i_issue_cls      (issue_cls),
+      .i_issue_cls_hold (issue_cls_hold),
+      .i_issue_cls_fail (issue_cls_fail),
       .i_hot_desc       (hot_desc_r),
+      .i_hot_invalid    (hot_invalid),
       .o_hot_valid      (hot_req_valid),
       .o_hot_bank       (hot_req_bank),
       .o_hot_addr       (hot_req_addr),
       .i_hot_served     (hot_served),
       .i_hot_word       (hot_word),
+      .i_hot_err        (hot_err),
       .o_result_valid   (s4_result_valid),
       .o_result         (s4_result),
       .o_result_held    (s4_result_held),
@@ -448,6 +516,10 @@ module txd_cluster
       .i_l2_resp        (i_l2_resp),
       .i_l1_clear       (i_l1_clear),
       .i_l1_clear_slot  (i_l1_clear_slot),
+      .i_l1_inject      (l1_inject),
+      .i_l1_inject_index(i_par_inject.word.index),
+      .o_l1_injected    (l1_injected),
+      .o_par_l1_report  (l1_report),
       .o_stat_losers    (stat_losers),
       .o_stat_misses    (stat_misses),
       .o_stat_mshr_full (stat_mshr_full)
@@ -598,13 +670,147 @@ module txd_cluster
       o_stat_no_warp  <= 1'b0;
     end else begin
       hot_served_s4_r <= hot_served;
-      hot_served_r    <= hot_served_s4_r;
+      hot_served_r    <= hot_served_s4_r & ~hot_err;
       o_stat_hot_hits <= 8'($countones(hot_served_r & s5_we));
       o_stat_no_warp  <= (holds_thread != '0) && (issue_valid == '0);
     end
   end
 
+  // Decode an armed injection for this cluster
+  // The control unit clears the armed bit a few cycles after the pulse, so the
+  // cluster remembers that it has injected until then.
+  assign inject_here = i_par_inject.armed && !inject_done_r
+      && (i_par_inject.word.unit == PAR_UNIT_W'(CLUSTER_ID));
+  assign l1_inject = inject_here && (i_par_inject.word.kind == PAR_L1_DATA);
+  assign hot_inject = inject_here && (i_par_inject.word.kind == PAR_HOT_ROW);
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      class_flip[l] = '0;
+      if (inject_here && i_par_inject.word.kind == PAR_CLASS
+          && i_par_inject.word.lane == PAR_LANE_W'(l) && i_class_wr_valid
+          && {i_class_wr.slot, i_class_wr.row} == {i_par_inject.word.index[GROUP_W+8], i_par_inject.word.index[7:0]}) begin
+        class_flip[l][i_par_inject.word.index[8+:GROUP_W]] = 1'b1;
+      end
+    end
+    class_flip_any = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      class_flip_any |= class_flip[l] != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inject_done_r  <= 1'b0;
+      o_par_injected <= 1'b0;
+    end else begin
+      o_par_injected <= l1_injected || hot_injected || class_flip_any;
+      if (!i_par_inject.armed) begin
+        inject_done_r <= 1'b0;
+      end else if (l1_injected || hot_injected || class_flip_any) begin
+        inject_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // Report the class checks, one per lane
+  always_comb begin
+    int held;
+    int failed;
+    held = 0;
+    failed = 0;
+    class_report = '0;
+    for (int l = NUM_LANES - 1; l >= 0; l--) begin
+      held += int'(class_err[l] && !class_fail[l]);
+      failed += int'(class_fail[l]);
+      if (class_err[l]) begin
+        class_report.first_valid = 1'b1;
+        class_report.first.kind = PAR_CLASS;
+        class_report.first.unit = PAR_UNIT_W'(CLUSTER_ID);
+        class_report.first.lane = PAR_LANE_W'(l);
+        class_report.first.index = class_index[l];
+      end
+    end
+    class_report.corrected = PAR_COUNT_W'(held);
+    class_report.uncorrected = PAR_COUNT_W'(failed);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_par_l1_report    <= '0;
+      o_par_hot_report   <= '0;
+      o_par_class_report <= '0;
+    end else begin
+      o_par_l1_report    <= l1_report;
+      o_par_hot_report   <= hot_report;
+      o_par_class_report <= class_report;
+    end
+  end
+
+  // Send reload requests, hot rows first, then the lowest lane
+  always_comb begin
+    reload_hot_any = hot_reload_req != '0;
+    hot_reload_addr = '0;
+    for (int r = HOT_DEPTH - 1; r >= 0; r--) begin
+      if (hot_reload_req[r]) hot_reload_addr = HOT_ADDR_W'(r);
+    end
+    reload_class_any = class_reload_valid != '0;
+    reload_lane = '0;
+    for (int l = NUM_LANES - 1; l >= 0; l--) begin
+      if (class_reload_valid[l]) reload_lane = lane_t'(l);
+    end
+  end
+
+  assign reload_load = (!reload_valid_r || i_reload_ready) && (reload_hot_any || reload_class_any);
+  assign hot_reload_take = reload_load && reload_hot_any;
+
+  always_comb begin
+    class_reload_take = '0;
+    class_reload_take[reload_lane] = reload_load && !reload_hot_any && reload_class_any;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reload_valid_r <= 1'b0;
+    end else if (reload_load) begin
+      reload_valid_r <= 1'b1;
+    end else if (i_reload_ready) begin
+      reload_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (reload_load) begin
+      reload_r         <= '0;
+      reload_r.cluster <= cluster_t'(CLUSTER_ID);
+      if (reload_hot_any) begin
+        reload_r.slot  <= hot_reload_addr[HOT_ADDR_W-1];
+        reload_r.group <= hot_reload_addr[HOT_ROW_W+:GROUP_W];
+        reload_r.row   <= hot_reload_addr[HOT_ROW_W-1:0];
+      end else begin
+        reload_r.is_class   <= 1'b1;
+        reload_r.lane       <= reload_lane;
+        reload_r.slot       <= class_reload_index[reload_lane][GROUP_W+8];
+        reload_r.group      <= class_reload_index[reload_lane][8+:GROUP_W];
+        reload_r.byte_value <= class_reload_index[reload_lane][7:0];
+      end
+    end
+  end
+
+  assign o_reload_valid = reload_valid_r;
+  assign o_reload = reload_r;
+
 `ifndef SYNTHESIS
+  a_reload_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reload_valid && !i_reload_ready |=> o_reload_valid && $stable(o_reload))
+  else $error("txd_cluster: reload request changed while waiting");
+
+  a_injected_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({l1_injected, hot_injected, class_flip_any}))
+  else $error("txd_cluster: one injection stored wrong parity twice");
+
   // Hot-row answers reach S5 one cycle after S4
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_hot_check
     a_hot_result :

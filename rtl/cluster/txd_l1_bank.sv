@@ -4,9 +4,11 @@ module txd_l1_bank
   import txd_pkg::*;
   import txd_cluster_pkg::*;
 #(
+    parameter int BANK = 0,
     localparam int SET_W = $clog2(L1_SETS),
     localparam int WAY_W = $clog2(L1_WAYS),
-    localparam int TAG_W = LINE_ADDR_W - L1_BANK_W
+    localparam int TAG_W = LINE_ADDR_W - L1_BANK_W,
+    localparam int RAM_AW = $clog2(L1_SETS * L1_WAYS)
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -25,8 +27,19 @@ module txd_l1_bank
     input  logic          [     WAY_W-1:0] i_fill_way,
     input  logic                           i_fill_err,
     input  line_t                          i_fill_data,
+    input  logic                           i_fill_flip,
+    input  logic          [WORD_SEL_W-1:0] i_fill_flip_word,
     input  logic                           i_clear,
     input  logic                           i_clear_slot,
+    output logic                           o_conv_req,
+    output line_addr_t                     o_conv_line,
+    output logic                           o_conv_slot,
+    output logic          [     WAY_W-1:0] o_conv_way,
+    input  logic                           i_conv_grant,
+    input  logic                           i_mshr_free,
+    output logic                           o_par_err,
+    output logic          [    RAM_AW-1:0] o_par_addr,
+    output logic                           o_full,
     output step_outcome_e                  o_outcome,
     output logic          [ L1_MSHR_W-1:0] o_mshr_id,
     output logic          [WORD_SEL_W-1:0] o_word_sel,
@@ -34,7 +47,7 @@ module txd_l1_bank
 );
 
   localparam int RAM_DEPTH = L1_SETS * L1_WAYS;
-  localparam int RAM_AW = $clog2(RAM_DEPTH);
+  localparam int PAR_W = LINE_WORDS;
 
   typedef enum logic [1:0] {
     WAY_INVALID = 2'd0,
@@ -66,13 +79,25 @@ module txd_l1_bank
   logic                           ram_we;
   logic          [    RAM_AW-1:0] ram_addr;
   line_t                          ram_rdata;
+  logic          [     PAR_W-1:0] ram_rpar;
+  logic          [     PAR_W-1:0] fill_par;
   step_outcome_e                  outcome;
   logic          [ L1_MSHR_W-1:0] mshr_id;
 
   step_outcome_e                  outcome_r;
   logic          [ L1_MSHR_W-1:0] mshr_id_r;
   logic          [WORD_SEL_W-1:0] word_r;
+  logic                           full_r;
 
+  // Read stage, for the parity check
+  logic                           hit_r;
+  logic          [     SET_W-1:0] hit_set_r;
+  logic          [     WAY_W-1:0] hit_way_r;
+  logic                           par_err;
+  way_state_e                     conv_state;
+  logic                           conv_alloc;
+  logic                           conv_join;
+  logic                           conv_drop;
 
   // Compare tags of the set
   always_comb begin
@@ -115,8 +140,9 @@ module txd_l1_bank
     end
   end
 
+  // Hold back a new allocation while a conversion owns the bank's tags
   assign o_miss = miss;
-  assign o_alloc_req = miss && victim_ok;
+  assign o_alloc_req = miss && victim_ok && !par_err;
   assign o_victim_way = victim_way;
 
   // Resolve the outcome
@@ -163,12 +189,20 @@ module txd_l1_bank
         state_r[i_set][victim_way] <= WAY_PENDING;
         lru_r[i_set] <= !victim_way;
       end
+      if (conv_alloc && i_conv_grant) begin
+        state_r[hit_set_r][hit_way_r] <= WAY_PENDING;
+      end else if (conv_drop) begin
+        state_r[hit_set_r][hit_way_r] <= WAY_INVALID;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (miss && i_alloc_grant) begin
       tag_r[i_set][victim_way] <= '{slot: i_slot, tag: i_tag, mshr_id: i_alloc_id};
+    end
+    if (conv_alloc && i_conv_grant) begin
+      tag_r[hit_set_r][hit_way_r].mshr_id <= i_alloc_id;
     end
   end
 
@@ -177,37 +211,96 @@ module txd_l1_bank
   assign ram_we   = i_fill;
   assign ram_addr = i_fill ? {i_fill_set, i_fill_way} : {i_set, hit_way};
 
+  // Generate one even parity bit per entry from the fill data
+  // An armed injection inverts the bit of its entry in this one write.
+  always_comb begin
+    for (int w = 0; w < PAR_W; w++) begin
+      fill_par[w] = ^i_fill_data[w*WORD_W+:WORD_W];
+      if (i_fill_flip && i_fill_flip_word == WORD_SEL_W'(w)) fill_par[w] = !fill_par[w];
+    end
+  end
+
   txd_ram_1rw #(
-      .WIDTH(LINE_W),
+      .WIDTH(LINE_W + PAR_W),
       .DEPTH(RAM_DEPTH)
   ) u_data (
       .i_clk  (i_clk),
       .i_en   (ram_en),
       .i_we   (ram_we),
       .i_addr (ram_addr),
-      .i_wdata(i_fill_data),
-      .o_rdata(ram_rdata)
+      .i_wdata({fill_par, i_fill_data}),
+      .o_rdata({ram_rpar, ram_rdata})
   );
 
   // Register the outcome for the response stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outcome_r <= STEP_LOST;
+      hit_r     <= 1'b0;
     end else begin
       outcome_r <= outcome;
+      hit_r     <= hit;
     end
   end
 
   always_ff @(posedge i_clk) begin
     mshr_id_r <= mshr_id;
     word_r    <= i_word;
+    hit_set_r <= i_set;
+    hit_way_r <= hit_way;
+  end
+
+  // Check the parity of the word read
+  assign par_err = hit_r && (^{ram_rpar[word_r], ram_rdata[word_r*WORD_W+:WORD_W]});
+
+  // Convert a failed hit into a miss
+  // Only this bank's own S3 access could have written the way's tag since the read,
+  // and that access was the hit, so the tag still names the line. A way that is still
+  // valid takes a new MSHR and is refetched in place, a way that an earlier conversion
+  // made pending is joined, and anything else loses and replays.
+  assign conv_state = state_r[hit_set_r][hit_way_r];
+  assign conv_alloc = par_err && (conv_state == WAY_VALID);
+  assign conv_join = par_err && (conv_state == WAY_PENDING);
+  assign conv_drop = conv_alloc && !i_conv_grant;
+
+  assign o_conv_req = conv_alloc;
+  assign o_conv_slot = tag_r[hit_set_r][hit_way_r].slot;
+  assign o_conv_way = hit_way_r;
+  assign o_conv_line = {
+    tag_r[hit_set_r][hit_way_r].tag,
+    L1_BANK_W'(BANK) ^ line_hash({tag_r[hit_set_r][hit_way_r].tag, L1_BANK_W'(0)})
+  };
+
+  always_comb begin
+    o_outcome = outcome_r;
+    o_mshr_id = mshr_id_r;
+    o_full = full_r;
+    if (par_err) begin
+      o_outcome = STEP_LOST;
+      o_full = conv_alloc && !i_mshr_free;
+      if (conv_alloc && i_conv_grant) begin
+        o_outcome = STEP_PARKED;
+        o_mshr_id = i_alloc_id;
+      end else if (conv_join) begin
+        o_outcome = STEP_PARKED;
+        o_mshr_id = tag_r[hit_set_r][hit_way_r].mshr_id;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r <= 1'b0;
+    end else begin
+      full_r <= miss && !i_mshr_free;
+    end
   end
 
   // Select the word of the line
-  assign o_outcome = outcome_r;
-  assign o_mshr_id = mshr_id_r;
   assign o_word_sel = word_r;
   assign o_word = ram_rdata[word_r*WORD_W+:WORD_W];
+  assign o_par_err = par_err;
+  assign o_par_addr = {hit_set_r, hit_way_r};
 
 `ifndef SYNTHESIS
   a_fill_pending :
@@ -239,6 +332,20 @@ module txd_l1_bank
   a_clear_no_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !clear_slot_pending)
   else $error("txd_l1_bank: slot cleared while a line of it is pending");
+
+  a_conv_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      conv_alloc |-> line_hash(o_conv_line) == L1_BANK_W'(BANK)
+                     && o_conv_line[SET_W-1:0] == hit_set_r)
+  else $error("txd_l1_bank: conversion rebuilt a line of another bank or set");
+
+  a_conv_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_conv_grant |-> conv_alloc)
+  else $error("txd_l1_bank: conversion granted without a request");
+
+  a_conv_no_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_conv_grant && i_alloc_grant))
+  else $error("txd_l1_bank: conversion and miss allocated in one cycle");
 
   a_hit_excludes_join :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hit && join_mshr))

@@ -440,9 +440,11 @@ module txd_mshr
   else $error("txd_mshr: fill accepted in reset");
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_check
+    // A parity conversion allocates its MSHR in the cycle its waiters park
     a_park_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_park[l] |-> state_r[i_park_id[l]] == MSHR_PENDING)
+        i_park[l] |-> state_r[i_park_id[l]] == MSHR_PENDING
+                      || (i_alloc_valid && o_free_id == i_park_id[l]))
     else $error("txd_mshr: lane %0d parked on MSHR %0d that is not pending", l, i_park_id[l]);
   end
 

@@ -14,8 +14,17 @@ module txd_opcoll
     input thread_create_t i_create,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic      i_class_wr_valid,
-    input class_wr_t i_class_wr,
+    input logic                  i_class_wr_valid,
+    input class_wr_t             i_class_wr,
+    input logic [NUM_GROUPS-1:0] i_class_flip,
+
+    output logic                       o_class_err,
+    output logic                       o_class_fail,
+    output logic     [PAR_INDEX_W-1:0] o_class_index,
+    output logic                       o_class_wait,
+    output logic                       o_class_reload_valid,
+    output logic     [PAR_INDEX_W-1:0] o_class_reload_index,
+    input  logic                       i_class_reload_take,
 
     input  logic                      i_pick_valid,
     input  logic                      i_pick_again,
@@ -24,6 +33,8 @@ module txd_opcoll
     output logic                      o_s0_valid,
     output issue_t                    o_s0_issue,
     output class_t                    o_issue_cls,
+    output logic                      o_issue_cls_hold,
+    output logic                      o_issue_cls_fail,
     output logic                      o_issue_valid,
     output logic                      o_issue_last_byte,
     output logic                      o_issue_window_last,
@@ -60,6 +71,7 @@ module txd_opcoll
 
   localparam int POS_W = $clog2(WINDOW_BYTES);
   localparam int CLASS_ROW_W = NUM_GROUPS * CLASS_W;
+  localparam int CLASS_KEY_W = 1 + GROUP_W + 8;
 
   // Fields written once at creation, with the first step fields
   typedef struct packed {
@@ -109,6 +121,18 @@ module txd_opcoll
   logic    [ CLASS_ROW_W-1:0] issue_class_row;
   logic    [  NUM_VSLOTS-1:0] class_re;
   logic    [  NUM_VSLOTS-1:0] class_we;
+  logic    [  NUM_GROUPS-1:0] class_par           [NUM_VSLOTS];
+  logic    [  NUM_GROUPS-1:0] class_wpar;
+  logic    [             7:0] issue_byte_r;
+
+  // Class parity and the entry waiting for its reload
+  logic    [ CLASS_KEY_W-1:0] issue_key;
+  logic                       issue_cls_err;
+  logic                       issue_same;
+  logic                       watch_valid_r;
+  logic                       watch_done_r;
+  logic    [ CLASS_KEY_W-1:0] watch_key_r;
+  logic                       reload_req_r;
 
   // Creation records
   thread_t                    create_thread;
@@ -247,6 +271,13 @@ module txd_opcoll
   assign s0_byte  = s0_window[8*s0_pos+:8];
   assign s0_issue = s0_valid_r && (!s0_again_r || i_s0_stay);
 
+  // Generate one even parity bit per group's field from the write data
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      class_wpar[g] = (^i_class_wr.classes[g*CLASS_W+:CLASS_W]) ^ i_class_flip[g];
+    end
+  end
+
   // Class RAMs, one per version slot
   // The byte comes from the window read of the pick cycle, so the class row
   // is read in S0 and the group's column is selected in the address stage.
@@ -255,16 +286,16 @@ module txd_opcoll
     assign class_we[v] = i_class_wr_valid && (i_class_wr.slot == 1'(v));
 
     txd_ram_1r1w #(
-        .WIDTH(CLASS_ROW_W),
+        .WIDTH(CLASS_ROW_W + NUM_GROUPS),
         .DEPTH(256)
     ) u_class_ram (
         .i_clk  (i_clk),
         .i_we   (class_we[v]),
         .i_waddr(i_class_wr.row),
-        .i_wdata(i_class_wr.classes),
+        .i_wdata({class_wpar, i_class_wr.classes}),
         .i_re   (class_re[v]),
         .i_raddr(s0_byte),
-        .o_rdata(class_row[v])
+        .o_rdata({class_par[v], class_row[v]})
     );
   end
 
@@ -284,6 +315,7 @@ module txd_opcoll
       issue_last_byte_r   <= (s0_offset + 1'b1) == s0_thread.len;
       issue_window_last_r <= s0_pos == POS_W'(WINDOW_BYTES - 1);
       issue_state_bits_r  <= s0_thread.state_bits;
+      issue_byte_r        <= s0_byte;
     end
   end
 
@@ -305,6 +337,55 @@ module txd_opcoll
   // Select the group's class
   assign issue_class_row     = class_row[issue_svec_r.slot];
   assign o_issue_cls         = issue_class_row[CLASS_W*issue_svec_r.group+:CLASS_W];
+
+  // Check the class field
+  // A field that fails again after its reload ends the thread as a table error.
+  // Any other failure holds the thread until the entry is written, and the lane
+  // asks for the reload of the first entry it waits on.
+  assign issue_key = {issue_svec_r.slot, issue_svec_r.group, issue_byte_r};
+  assign issue_cls_err = issue_valid_r
+      && (^{class_par[issue_svec_r.slot][issue_svec_r.group], o_issue_cls});
+  assign issue_same = watch_valid_r && (watch_key_r == issue_key);
+
+  assign o_issue_cls_fail = issue_cls_err && issue_same && watch_done_r;
+  assign o_issue_cls_hold = issue_cls_err && !o_issue_cls_fail;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_valid_r <= 1'b0;
+      watch_done_r  <= 1'b0;
+      reload_req_r  <= 1'b0;
+    end else begin
+      if (i_class_reload_take) reload_req_r <= 1'b0;
+      if (watch_valid_r && !watch_done_r && i_class_wr_valid
+          && {i_class_wr.slot, i_class_wr.row} == {watch_key_r[CLASS_KEY_W-1], watch_key_r[7:0]}) begin
+        watch_done_r <= 1'b1;
+        reload_req_r <= 1'b0;
+      end
+      if (o_issue_cls_fail) begin
+        watch_valid_r <= 1'b0;
+      end else if (o_issue_cls_hold && (!watch_valid_r || watch_done_r)) begin
+        watch_valid_r <= 1'b1;
+        watch_done_r  <= 1'b0;
+        reload_req_r  <= 1'b1;
+      end else if (issue_valid_r && !issue_cls_err && issue_same && watch_done_r) begin
+        watch_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_issue_cls_hold && (!watch_valid_r || watch_done_r)) begin
+      watch_key_r <= issue_key;
+    end
+  end
+
+  assign o_class_err = issue_cls_err;
+  assign o_class_fail = o_issue_cls_fail;
+  assign o_class_index = PAR_INDEX_W'(issue_key);
+  assign o_class_wait = watch_valid_r && !watch_done_r;
+  assign o_class_reload_valid = reload_req_r;
+  assign o_class_reload_index = PAR_INDEX_W'(watch_key_r);
 
   assign o_issue_valid       = issue_valid_r;
   assign o_issue_last_byte   = issue_last_byte_r;
@@ -355,6 +436,10 @@ module txd_opcoll
   );
 
 `ifndef SYNTHESIS
+  a_reload_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reload_req_r |-> o_class_wait)
+  else $error("txd_opcoll: class reload asked for an entry no thread waits on");
+
   a_create_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_create_valid |-> !(i_s5_we && i_s5_entry == i_create_entry)

@@ -11,12 +11,16 @@ module txd_xpipe
     input  logic      [NUM_LANES-1:0] i_s0_valid,
     input  issue_t                    i_s0_issue       [ NUM_LANES],
     input  class_t                    i_issue_cls      [ NUM_LANES],
+    input  logic      [NUM_LANES-1:0] i_issue_cls_hold,
+    input  logic      [NUM_LANES-1:0] i_issue_cls_fail,
     input  hot_desc_t                 i_hot_desc       [NUM_VSLOTS][NUM_GROUPS],
+    input  logic      [HOT_DEPTH-1:0] i_hot_invalid,
     output logic      [NUM_LANES-1:0] o_hot_valid,
     output class_t                    o_hot_bank       [ NUM_LANES],
     output hot_addr_t                 o_hot_addr       [ NUM_LANES],
     input  logic      [NUM_LANES-1:0] i_hot_served,
     input  word_t                     i_hot_word       [ NUM_LANES],
+    input  logic      [NUM_LANES-1:0] i_hot_err,
     output logic      [NUM_LANES-1:0] o_result_valid,
     output result_t                   o_result         [ NUM_LANES],
     output logic      [NUM_LANES-1:0] o_result_held,
@@ -34,6 +38,13 @@ module txd_xpipe
     input  l2_resp_t                  i_l2_resp,
     input  logic                      i_l1_clear,
     input  logic                      i_l1_clear_slot,
+    input  logic                      i_l1_inject,
+    // The index is zero above the fields of this kind
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [PAR_INDEX_W-1:0] i_l1_inject_index,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      o_l1_injected,
+    output par_report_t               o_par_l1_report,
     output logic      [          7:0] o_stat_losers,
     output logic      [          7:0] o_stat_misses,
     output logic                      o_stat_mshr_full
@@ -42,6 +53,14 @@ module txd_xpipe
   localparam int SET_W = $clog2(L1_SETS);
   localparam int WAY_W = $clog2(L1_WAYS);
   localparam int STAT_W = 8;
+  localparam int RAM_AW = SET_W + WAY_W;
+
+  // Count failed reads, saturating
+  function automatic logic [PAR_COUNT_W-1:0] par_count(input logic [L1_BANKS-1:0] err);
+    int n;
+    n = $countones(err);
+    return (n >= (1 << PAR_COUNT_W)) ? '1 : PAR_COUNT_W'(n);
+  endfunction
 
   // Issue stage
   logic          [ NUM_LANES-1:0] s1_valid_r;
@@ -57,6 +76,7 @@ module txd_xpipe
   bank_hash_t                     s2_bank         [NUM_LANES];
   logic          [ NUM_LANES-1:0] s2_hot;
   logic          [ NUM_LANES-1:0] s2_class_err;
+  logic          [ NUM_LANES-1:0] s2_cls_hold;
   logic          [ NUM_LANES-1:0] s2_l1_valid;
 
   // Arbitration stage outputs
@@ -68,6 +88,7 @@ module txd_xpipe
   logic          [ NUM_LANES-1:0] s3_valid;
   logic          [ NUM_LANES-1:0] s3_hot_r;
   logic          [ NUM_LANES-1:0] s3_class_err_r;
+  logic          [ NUM_LANES-1:0] s3_cls_hold_r;
   logic          [ NUM_LANES-1:0] s3_served;
   entry_t                         s3_entry        [NUM_LANES];
   bank_hash_t                     s3_bank         [NUM_LANES];
@@ -78,6 +99,10 @@ module txd_xpipe
   logic          [ NUM_LANES-1:0] s4_hot_r;
   logic          [ NUM_LANES-1:0] s4_hot_served_r;
   logic          [ NUM_LANES-1:0] s4_class_err_r;
+  logic          [ NUM_LANES-1:0] s4_cls_hold_r;
+  logic          [  L1_BANKS-1:0] s4_bank_par_err;
+  logic          [    RAM_AW-1:0] s4_bank_par_addr[ L1_BANKS];
+  logic          [ NUM_LANES-1:0] s4_l1_par_err;
   word_t                          s4_word         [NUM_LANES];
   entry_t                         s4_entry_r      [NUM_LANES];
   bank_hash_t                     s4_bank_r       [NUM_LANES];
@@ -111,6 +136,7 @@ module txd_xpipe
   logic          [     WAY_W-1:0] fill_way;
   logic                           fill_err;
   line_t                          fill_data;
+  logic                           fill_flip;
   logic                           mshr_full;
 
   // Register the lane steps on this side of the cluster
@@ -144,6 +170,9 @@ module txd_xpipe
       .i_issue_valid(s1_valid_r),
       .i_issue      (s1_issue),
       .i_hot_desc   (i_hot_desc),
+      .i_hot_invalid(i_hot_invalid),
+      .i_cls_hold   (i_issue_cls_hold),
+      .i_cls_fail   (i_issue_cls_fail),
       .o_valid      (s2_valid),
       .o_entry      (s2_entry),
       .o_line       (s2_line),
@@ -153,12 +182,13 @@ module txd_xpipe
       .o_hot        (s2_hot),
       .o_hot_bank   (o_hot_bank),
       .o_hot_addr   (o_hot_addr),
-      .o_class_err  (s2_class_err)
+      .o_class_err  (s2_class_err),
+      .o_cls_hold   (s2_cls_hold)
   );
 
   // Split the lanes between the hot-row table and the L1
   // A class beyond its row goes to neither, because its entry is not part of the table.
-  assign s2_l1_valid = s2_valid & ~s2_hot & ~s2_class_err;
+  assign s2_l1_valid = s2_valid & ~s2_hot & ~s2_class_err & ~s2_cls_hold;
   assign o_hot_valid = s2_hot;
 
   // Bank arbitration
@@ -202,8 +232,12 @@ module txd_xpipe
       .i_fill_way    (fill_way),
       .i_fill_err    (fill_err),
       .i_fill_data   (fill_data),
+      .i_fill_flip   (fill_flip),
+      .i_fill_flip_word(i_l1_inject_index[WORD_SEL_W-1:0]),
       .i_clear       (i_l1_clear),
       .i_clear_slot  (i_l1_clear_slot),
+      .o_par_err     (s4_bank_par_err),
+      .o_par_addr    (s4_bank_par_addr),
       .o_outcome     (s4_bank_outcome),
       .o_mshr_id     (s4_bank_mshr),
       .o_word_sel    (s4_bank_sel),
@@ -220,20 +254,24 @@ module txd_xpipe
       s3_valid        <= '0;
       s3_hot_r        <= '0;
       s3_class_err_r  <= '0;
+      s3_cls_hold_r   <= '0;
       s4_valid_r      <= '0;
       s4_served_r     <= '0;
       s4_hot_r        <= '0;
       s4_hot_served_r <= '0;
       s4_class_err_r  <= '0;
+      s4_cls_hold_r   <= '0;
     end else begin
       s3_valid        <= s2_valid;
       s3_hot_r        <= s2_hot;
       s3_class_err_r  <= s2_class_err;
+      s3_cls_hold_r   <= s2_cls_hold;
       s4_valid_r      <= s3_valid;
       s4_served_r     <= s3_served;
       s4_hot_r        <= s3_hot_r;
       s4_hot_served_r <= i_hot_served;
       s4_class_err_r  <= s3_class_err_r;
+      s4_cls_hold_r   <= s3_cls_hold_r;
     end
   end
 
@@ -244,13 +282,18 @@ module txd_xpipe
 
   // Route bank responses to lanes
   // A class error completes without a read, and the write-back ends its thread.
+  // A class that failed its parity check loses and waits for its reload, and a
+  // hot-row word that failed loses as a bank loser does.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       if (s4_class_err_r[l]) begin
         s4_outcome[l] = STEP_HIT;
         s4_word[l] = '0;
+      end else if (s4_cls_hold_r[l]) begin
+        s4_outcome[l] = STEP_LOST;
+        s4_word[l] = '0;
       end else if (s4_hot_r[l]) begin
-        s4_outcome[l] = s4_hot_served_r[l] ? STEP_HIT : STEP_LOST;
+        s4_outcome[l] = (s4_hot_served_r[l] && !i_hot_err[l]) ? STEP_HIT : STEP_LOST;
         s4_word[l] = i_hot_word[l];
       end else begin
         s4_outcome[l] = s4_served_r[l] ? s4_bank_outcome[s4_bank_r[l]] : STEP_LOST;
@@ -261,8 +304,32 @@ module txd_xpipe
       s4_lost[l] = s4_valid_r[l] && (s4_outcome[l] == STEP_LOST);
       s4_park_id[l] = s4_bank_mshr[s4_bank_r[l]];
       s4_park_word[l] = s4_bank_sel[s4_bank_r[l]];
-      s4_held[l] = s4_valid_r[l] && !s4_class_err_r[l] && !s4_hot_r[l] && s4_served_r[l]
-          && s4_bank_full[s4_bank_r[l]];
+      s4_held[l] = s4_valid_r[l] && (s4_cls_hold_r[l] || (!s4_class_err_r[l] && !s4_hot_r[l]
+          && s4_served_r[l] && s4_bank_full[s4_bank_r[l]]));
+      s4_l1_par_err[l] = s4_valid_r[l] && !s4_class_err_r[l] && !s4_cls_hold_r[l]
+          && !s4_hot_r[l] && s4_served_r[l] && s4_bank_par_err[s4_bank_r[l]];
+    end
+  end
+
+  // Store wrong parity in the named entry of the next fill of the named way
+  assign fill_flip = i_l1_inject && fill_valid && !fill_err
+      && ({fill_bank, fill_set, fill_way} == i_l1_inject_index[WORD_SEL_W+:L1_BANK_W+RAM_AW]);
+  assign o_l1_injected = fill_flip;
+
+  // Report the failed reads, one per bank, first by lane
+  always_comb begin
+    o_par_l1_report = '0;
+    o_par_l1_report.corrected = par_count(s4_bank_par_err);
+    for (int l = NUM_LANES - 1; l >= 0; l--) begin
+      if (s4_l1_par_err[l]) begin
+        o_par_l1_report.first_valid = 1'b1;
+        o_par_l1_report.first.kind = PAR_L1_DATA;
+        o_par_l1_report.first.unit = PAR_UNIT_W'(CLUSTER_ID);
+        o_par_l1_report.first.lane = PAR_LANE_W'(l);
+        o_par_l1_report.first.index = PAR_INDEX_W'({
+          s4_bank_r[l], s4_bank_par_addr[s4_bank_r[l]], s4_bank_sel[s4_bank_r[l]]
+        });
+      end
     end
   end
 
@@ -372,7 +439,7 @@ module txd_xpipe
 
     a_one_path :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid[l] |-> $onehot(
-        {s3_l1_valid[l], s3_hot_r[l], s3_class_err_r[l]}
+        {s3_l1_valid[l], s3_hot_r[l], s3_class_err_r[l], s3_cls_hold_r[l]}
     ))
     else $error("txd_xpipe: lane %0d step not on exactly one path", l);
 
@@ -382,8 +449,16 @@ module txd_xpipe
 
     a_hot_never_parks :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s4_hot_r[l] || s4_class_err_r[l] |-> !s4_park[l])
+        s4_hot_r[l] || s4_class_err_r[l] || s4_cls_hold_r[l] |-> !s4_park[l])
     else $error("txd_xpipe: lane %0d parked a hot-row or class-error step", l);
+  end
+
+  // Every bank whose read failed served at least one lane
+  for (genvar b = 0; b < L1_BANKS; b++) begin : g_par_check
+    a_par_err_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        s4_bank_par_err[b] |-> s4_bank_outcome[b] != STEP_HIT)
+    else $error("txd_xpipe: bank %0d returned a word that failed its parity check", b);
   end
 
   a_no_valid_in_reset :

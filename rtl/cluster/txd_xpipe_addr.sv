@@ -9,6 +9,9 @@ module txd_xpipe_addr
     input  logic       [ NUM_LANES-1:0] i_issue_valid,
     input  issue_t                      i_issue      [NUM_LANES],
     input  hot_desc_t                   i_hot_desc   [NUM_VSLOTS][NUM_GROUPS],
+    input  logic       [HOT_DEPTH-1:0]  i_hot_invalid,
+    input  logic       [ NUM_LANES-1:0] i_cls_hold,
+    input  logic       [ NUM_LANES-1:0] i_cls_fail,
     output logic       [ NUM_LANES-1:0] o_valid,
     output entry_t                      o_entry      [NUM_LANES],
     output line_addr_t                  o_line       [NUM_LANES],
@@ -18,7 +21,8 @@ module txd_xpipe_addr
     output logic       [ NUM_LANES-1:0] o_hot,
     output class_t                      o_hot_bank   [NUM_LANES],
     output hot_addr_t                   o_hot_addr   [NUM_LANES],
-    output logic       [ NUM_LANES-1:0] o_class_err
+    output logic       [ NUM_LANES-1:0] o_class_err,
+    output logic       [ NUM_LANES-1:0] o_cls_hold
 );
 
   addr_t                       state_part[NUM_LANES];
@@ -42,6 +46,8 @@ module txd_xpipe_addr
   class_t                      hot_bank_r[NUM_LANES];
   hot_addr_t                   hot_addr_r[NUM_LANES];
   logic       [ NUM_LANES-1:0] class_err_r;
+  logic       [ NUM_LANES-1:0] cls_hold_r;
+  hot_addr_t                   hot_addr  [NUM_LANES];
 
   // Form the entry address and bank hash
   // The base is aligned to the table size, so the three fields are disjoint: the OR
@@ -68,8 +74,10 @@ module txd_xpipe_addr
       for (int r = HOT_ROWS - 1; r >= 0; r--) begin
         if (row_match[l][r]) row[l] = hot_row_t'(r);
       end
-      class_err[l] = class_beyond_row(i_issue[l].cls, i_issue[l].row_shift);
-      hot[l] = (row_match[l] != '0) && !class_err[l];
+      hot_addr[l] = {i_issue[l].svec.slot, i_issue[l].svec.group, row[l]};
+      class_err[l] = class_beyond_row(i_issue[l].cls, i_issue[l].row_shift) || i_cls_fail[l];
+      hot[l] = (row_match[l] != '0) && !i_hot_invalid[hot_addr[l]] && !class_err[l]
+          && !i_cls_hold[l];
     end
   end
 
@@ -79,10 +87,12 @@ module txd_xpipe_addr
       valid_r     <= '0;
       hot_r       <= '0;
       class_err_r <= '0;
+      cls_hold_r  <= '0;
     end else begin
       valid_r     <= i_issue_valid;
       hot_r       <= i_issue_valid & hot;
-      class_err_r <= i_issue_valid & class_err;
+      class_err_r <= i_issue_valid & class_err & ~i_cls_hold;
+      cls_hold_r  <= i_issue_valid & i_cls_hold;
     end
   end
 
@@ -94,7 +104,7 @@ module txd_xpipe_addr
       slot_r[l]  <= i_issue[l].svec.slot;
       bank_r[l]  <= bank[l];
       hot_bank_r[l] <= hot_bank(i_issue[l].cls, desc[l].key[row[l]]);
-      hot_addr_r[l] <= {i_issue[l].svec.slot, i_issue[l].svec.group, row[l]};
+      hot_addr_r[l] <= hot_addr[l];
     end
   end
 
@@ -108,23 +118,29 @@ module txd_xpipe_addr
   assign o_hot_bank = hot_bank_r;
   assign o_hot_addr = hot_addr_r;
   assign o_class_err = class_err_r;
+  assign o_cls_hold = cls_hold_r;
 
 `ifndef SYNTHESIS
   // The field hashes must agree with the hash of the whole line
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_check
     a_bank_hash :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[l] && !class_err_r[l] |-> bank_r[l] == line_hash(
+        valid_r[l] && !class_err_r[l] && !cls_hold_r[l] |-> bank_r[l] == line_hash(
         line_r[l]
     ))
     else $error("txd_xpipe_addr: lane %0d bank hash disagrees with its line", l);
 
     a_fields_disjoint :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_issue_valid[l] && !class_err[l]
+        i_issue_valid[l] && !class_err[l] && !i_cls_hold[l]
         |-> ((i_issue[l].table_base & (state_part[l] | class_part[l])) == '0)
             && ((state_part[l] & class_part[l]) == '0))
     else $error("txd_xpipe_addr: lane %0d table base not aligned to its table", l);
+
+    a_hold_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cls_hold_r[l] |-> valid_r[l] && !hot_r[l] && !class_err_r[l])
+    else $error("txd_xpipe_addr: lane %0d held for its class and sent on", l);
 
     a_hot_or_error :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hot_r[l] && class_err_r[l])
