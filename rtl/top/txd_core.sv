@@ -504,7 +504,15 @@ module txd_core
         .i_report_ready  (report_ready[c]),
         .o_report_end    (report_end[c]),
         .o_report_seg    (report_seg[c]),
-        .o_report_gidx   (report_gidx[c])
+        .o_report_gidx   (report_gidx[c]),
+        .i_par_inject    ('0),
+        .o_par_injected  (),
+        .o_par_l1_report (),
+        .o_par_hot_report(),
+        .o_par_class_report(),
+        .o_reload_valid  (),
+        .o_reload        (),
+        .i_reload_ready  (1'b0)
     );
   end
 
