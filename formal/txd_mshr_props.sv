@@ -35,7 +35,8 @@ module txd_mshr_props
     input logic       [ NUM_LANES-1:0] s4_park,
     input entry_t                      s4_entry         [NUM_LANES],
     input logic       [ L1_MSHR_W-1:0] s4_park_id       [NUM_LANES],
-    input logic       [WORD_SEL_W-1:0] s4_park_word     [NUM_LANES]
+    input logic       [WORD_SEL_W-1:0] s4_park_word     [NUM_LANES],
+    input logic       [ NUM_LANES-1:0] s4_conv
 );
 
   localparam int SET_W = $clog2(L1_SETS);
@@ -698,6 +699,18 @@ module txd_mshr_props
   c_watch_woken :
   cover property (@(posedge i_clk) i_rst_n && track_wake && track_opp_r != '0);
 
+  // Parity conversions: one word failing for two lanes, and in one lane a
+  // conversion followed by a tag-compare join and by a second conversion of the line
+  c_conv_merge :
+  cover property (@(posedge i_clk) i_rst_n && s4_conv == '1 && s4_park_id[0] == s4_park_id[1]);
+  c_conv_then_join :
+  cover property (@(posedge i_clk) i_rst_n && $past(i_rst_n) && $past(s4_conv[0])
+                                   && s4_park[0] && !s4_conv[0]
+                                   && s4_park_id[0] == $past(s4_park_id[0]));
+  c_conv_twice :
+  cover property (@(posedge i_clk) i_rst_n && $past(i_rst_n) && $past(s4_conv[0])
+                                   && s4_conv[0] && s4_park_id[0] == $past(s4_park_id[0]));
+
 `else
   // Expected word of every waiter, and the fill it waits for
   line_addr_t                    line_pipe_r[NUM_LANES] [           2];
@@ -922,5 +935,6 @@ bind txd_xpipe txd_mshr_props u_mshr_props (
     .s4_park          (s4_park),
     .s4_entry         (s4_entry_r),
     .s4_park_id       (s4_park_id),
-    .s4_park_word     (s4_park_word)
+    .s4_park_word     (s4_park_word),
+    .s4_conv          (s4_l1_par_err & s4_park)
 );
