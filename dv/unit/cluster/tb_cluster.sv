@@ -116,6 +116,14 @@ module tb_cluster;
   logic           [         5:0] warp_threshold;
   logic           [        15:0] oldest_bound;
   cluster_stats_t                stats;
+  par_inject_t                   par_inject;
+  logic                          par_injected;
+  par_report_t                   par_l1_report;
+  par_report_t                   par_hot_report;
+  par_report_t                   par_class_report;
+  logic                          reload_valid;
+  par_reload_t                   reload_rec;
+  logic                          reload_ready;
 
   txd_cluster #(
       .CLUSTER_ID(0)
@@ -152,7 +160,15 @@ module tb_cluster;
       .i_l1_clear_slot (1'b0),
       .i_warp_threshold(warp_threshold),
       .i_oldest_bound  (oldest_bound),
-      .o_stats         (stats)
+      .o_stats         (stats),
+      .i_par_inject    (par_inject),
+      .o_par_injected  (par_injected),
+      .o_par_l1_report (par_l1_report),
+      .o_par_hot_report(par_hot_report),
+      .o_par_class_report(par_class_report),
+      .o_reload_valid  (reload_valid),
+      .o_reload        (reload_rec),
+      .i_reload_ready  (reload_ready)
   );
 
   // Commit sequencer: loads the class maps and hot rows from its own line port
@@ -194,6 +210,24 @@ module tb_cluster;
       .o_hot_wr_valid   (hot_wr_valid),
       .o_hot_wr         (hot_wr)
   );
+
+  // L1 data parity test state
+  bit              par_l1;
+  bit              par_arm_wanted;
+  bit              par_first_set_fresh;
+  bit              made_first_fresh;
+  bit              touched_sets   [int];
+  int              par_index_group[int];
+  bit              par_group_seen [int];
+  bit              par_pending;
+  int              par_arms;
+  int              par_pulses;
+  int              par_reports;
+  int              par_bcast;
+  int              par_repeat;
+  int              par_groups;
+  thread_c         par_group_first;
+  logic [L1_BANKS-1:0] par_bank_err_r;
 
   // Table model
   int unsigned         state_bits [NUM_VSLOTS] [NUM_GROUPS];
@@ -443,6 +477,15 @@ module tb_cluster;
     end
     t.final_offset = t.exp[$].seg_offset;
     t.last_issue   = -1;
+    for (int k = 0; k < t.class_at.size(); k++) begin
+      addr_t a;
+      line_addr_t ln;
+      a = t.rec.table_base | (addr_t'(t.state_at[k]) << (row_shift[slot][group] + 2))
+          | (addr_t'(t.class_at[k]) << 2);
+      ln = a[ADDR_W-1:LINE_OFFSET_W];
+      if (k == 0) made_first_fresh = !touched_sets.exists(l1_set_key(ln));
+      if (!is_hot_state(slot, group, t.state_at[k])) touched_sets[l1_set_key(ln)] = 1'b1;
+    end
     return t;
   endfunction
 
@@ -476,6 +519,8 @@ module tb_cluster;
     if (!$value$plusargs("measure_to=%d", measure_to)) measure_to = 64'h7FFF_FFFF_FFFF;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     if (!$value$plusargs("class_err_pct=%d", class_err_pct)) class_err_pct = 0;
+    if (!$value$plusargs("batch_repeat=%d", batch_repeat)) batch_repeat = 1;
+    par_l1 = $test$plusargs("par_l1");
     if (!$value$plusargs("start_pct=%d", start_pct)) start_pct = 25;
     if (!$value$plusargs("hot_keys=%s", hot_keys)) hot_keys = "reset";
     case_mode  = $value$plusargs("case_dir=%s", case_dir);
@@ -747,6 +792,8 @@ module tb_cluster;
 
   // Creation driver
   int         batch_left;
+  int         repeat_left;
+  int         batch_repeat;
   int         batch_slot;
   int         batch_group;
   int         batch_state;
@@ -846,10 +893,15 @@ module tb_cluster;
     if (!creating || created >= thread_total) return;
     if (max_live > 0 && created - finished >= max_live) return;
     if (scenario == "sameline" || scenario == "hotline") begin
-      if (batch_left == 0) begin
+      if (batch_left == 0 && repeat_left > 0) begin
+        for (int l = 0; l < NUM_LANES; l++) if (credits[l] == 0) return;
+        batch_left = NUM_LANES;
+        repeat_left--;
+      end else if (batch_left == 0) begin
         for (int l = 0; l < NUM_LANES; l++) if (credits[l] == 0) return;
         if (scenario == "hotline" && finished < created) return;
         batch_left  = NUM_LANES;
+        repeat_left = batch_repeat - 1;
         batch_slot  = $urandom_range(1);
         batch_group = $urandom_range(USED_GROUPS - 1);
         batch_byte  = -1;
@@ -923,6 +975,11 @@ module tb_cluster;
       for (int i = 0; i < len; i++) payload.push_back(i == 0 ? 8'(batch_byte) : 8'($urandom));
     end
     t = make_thread(lane, slot, group, st, len, batch_first, payload);
+    if (par_l1 && batch_first == null && repeat_left == batch_repeat - 1) begin
+      par_first_set_fresh = made_first_fresh;
+      par_group_first = t;
+      arm_l1_injection();
+    end
     if (scenario == "sameline" || scenario == "hotline") begin
       if (batch_first == null) batch_first = t;
       batch_left--;
@@ -1959,6 +2016,116 @@ module tb_cluster;
   real useful;
   int  min_useful;
 
+  // L1 data parity: one injection at a time, on the first word a group of
+  // batches reads, in a set that no earlier thread has read, so that the line
+  // fills way 0. Every error must name an injected word and count once.
+
+  function automatic int l1_set_key(input line_addr_t ln);
+    return int'(line_hash(ln)) * L1_SETS + int'(ln[2:0]);
+  endfunction
+
+  function automatic void arm_l1_injection();
+    par_groups++;
+    par_arm_wanted = !par_pending;
+    if (par_pending) par_group_first = null;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      par_inject   <= '0;
+      reload_ready <= 1'b1;
+    end else begin
+      // Arm on the group's first word once its thread is built
+      if (par_arm_wanted && par_group_first != null) begin
+        thread_c t;
+        addr_t a;
+        line_addr_t ln;
+        int key;
+        int index;
+        t = par_group_first;
+        par_arm_wanted = 0;
+        a = t.rec.table_base | (addr_t'(t.state_at[0]) << (t.rec.row_shift + 2))
+            | (addr_t'(t.class_at[0]) << 2);
+        ln = a[ADDR_W-1:LINE_OFFSET_W];
+        key = l1_set_key(ln);
+        if (!par_first_set_fresh || t.exp[0].err || t.exp[0].fill_err
+            || is_hot_state(int'(t.rec.svec.slot), int'(t.rec.svec.group), t.state_at[0])) begin
+          $display("tb_cluster: %0d: group of thread %0d not armed, set %0d already used", cycle, t.id,
+                   key);
+        end else begin
+          index = (int'(line_hash(ln)) << 8) | (int'(ln[2:0]) << 5) | (0 << 4)
+              | int'(a[LINE_OFFSET_W-1:2]);
+          par_index_group[index] = par_arms;
+          par_inject.armed <= 1'b1;
+          par_inject.word.kind <= PAR_L1_DATA;
+          par_inject.word.unit <= '0;
+          par_inject.word.lane <= '0;
+          par_inject.word.index <= PAR_INDEX_W'(index);
+          par_pending = 1;
+          par_arms++;
+          $display("tb_cluster: %0d: armed L1 word %0h for thread %0d", cycle, index, t.id);
+        end
+        par_group_first = null;
+      end
+      if (par_injected) begin
+        par_pulses++;
+        if (!par_inject.armed) fail("injection pulse while not armed");
+        par_inject.armed <= 1'b0;
+        par_pending = 0;
+      end
+
+      // Check the reports against the injected words
+      if (par_l1_report.first_valid || par_l1_report.corrected != 0
+          || par_l1_report.uncorrected != 0) begin
+        int index;
+        par_reports++;
+        index = int'(par_l1_report.first.index);
+        if (!par_l1_report.first_valid || par_l1_report.first.kind != PAR_L1_DATA
+            || par_l1_report.first.unit != 0) begin
+          fail($sformatf("L1 parity report without a valid first error: %p", par_l1_report));
+        end else if (!par_index_group.exists(index)) begin
+          fail($sformatf("L1 parity error on word %0h, which was never injected", index));
+        end else begin
+          par_group_seen[par_index_group[index]] = 1'b1;
+        end
+        // The lane named first must not commit the step it read the word for
+        if (dut.result_valid[par_l1_report.first.lane]
+            && dut.result[par_l1_report.first.lane].outcome == STEP_HIT) begin
+          fail($sformatf("lane %0d committed a step whose word failed its parity check",
+                         par_l1_report.first.lane));
+        end
+        if (par_l1_report.corrected != 1 || par_l1_report.uncorrected != 0) begin
+          fail($sformatf("L1 parity report counts %0d corrected, %0d uncorrected, expected 1 and 0",
+                         par_l1_report.corrected, par_l1_report.uncorrected));
+        end
+      end
+      if (par_hot_report != '0 || par_class_report != '0) begin
+        fail("hot-row or class parity report without an injection of that kind");
+      end
+      if (reload_valid) fail("reload request without a hot-row or class error");
+
+      // Note broadcast reads and back-to-back reads of a failing word
+      if ($countones(dut.u_xpipe.s4_l1_par_err) > 1) par_bcast++;
+      if ((par_bank_err_r & dut.u_xpipe.s4_bank_par_err) != '0) par_repeat++;
+      par_bank_err_r <= dut.u_xpipe.s4_bank_par_err;
+    end
+  end
+
+
+  task automatic final_par_checks();
+    if (!par_l1) return;
+    $display("tb_cluster: L1 parity: %0d groups, %0d armed, %0d injected, %0d reports", par_groups,
+             par_arms, par_pulses, par_reports);
+    if (par_pulses != par_arms) fail($sformatf("%0d injections armed, %0d stored", par_arms,
+                                                par_pulses));
+    for (int g = 0; g < par_arms; g++) begin
+      if (!par_group_seen.exists(g)) fail($sformatf("injection %0d was never read back", g));
+    end
+    expect_cover("par_l1", par_reports);
+    expect_cover("par_bcast", par_bcast);
+    expect_cover("par_repeat", par_repeat);
+  endtask
+
   task automatic expect_cover(input string name, input longint count);
     if ($test$plusargs({"expect_", name})) begin
       if (count == 0) fail($sformatf("expected %s never happened", name));
@@ -1984,6 +2151,7 @@ module tb_cluster;
     creating = 0;
     hot_first = 0;
     batch_left = 0;
+    repeat_left = 0;
     reset_release_cycle = 0;
     first_hot_after_reset = -1;
     clear_state();
@@ -2123,6 +2291,7 @@ module tb_cluster;
     if ($test$plusargs("expect_held") && held_releases != held_events) begin
       fail($sformatf("%0d held threads were never released", held_events - held_releases));
     end
+    final_par_checks();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
