@@ -182,7 +182,7 @@ A wake crosses the border in the same way. In the cycle a waiter leaves its MSHR
 
 The same holds at the pipeline's input. Each lane's operand collector sends the entry, state, slot, group and table fields of its step from S0, and the transition pipeline registers them for S1 on its own side of the cluster. The long wire from a lane then runs from the macro outputs to a flop and has the whole cycle. Only the class, which the lane selects from its class RAM row in S1, crosses the border within the address stage.
 
-Class lookup does not depend on the state, so each lane chooses the byte from its window and reads the class RAM row of that byte in S0, and the group's six bits are selected from the row in S1. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one 96-bit row per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
+Class lookup does not depend on the state, so each lane chooses the byte from its window and reads the class RAM row of that byte in S0, and the group's six bits are selected from the row in S1. Each lane's class RAM holds the 256-entry maps of all 16 groups of both version slots, one row of 96 class bits and 16 parity bits per byte value and slot, loaded by the commit sequencer. The copies are deliberate, because 128 lookups a cycle cannot share fewer RAMs.
 
 Each lane keeps its 32 thread entries in register-file macros with one read and one write port. The window, the fields written at creation, the table fields and two banks of step fields are all read at the pick, by one address, and each has a single writer. A hit and a wake can write two different entries of one lane in the same cycle, so the step fields have a bank for each, and two bits per entry name the bank that holds the newer word. A lane picked again in its own write-back cycle reads its entry before that write lands, so S0 takes the write-back word from a register instead. Two arrays stay in flops. The page numbers and fetch offset of each entry are read for the fetch candidate and rewritten when a window lands, in one cycle. The operands kept for a parked step's wake are read as its waiter enters the wake register and used in the next cycle, where a macro's clock-to-output time would leave too little of that cycle.
 
@@ -199,7 +199,7 @@ The table is split into 64 banks of 64 words, each a 1R1W RAM built from two reg
 
 In S1 each lane looks up the hot states and keys of its step's (slot, group) in a registered copy of the group descriptors and compares its state with them. A step whose state equals a hot state of its group, and whose class is within the row, asks the hot-row table instead of the L1. In S2 each hot-row bank picks one winner by rotating priority, every lane that asks for the winner's word is served with it, and the other lanes on that bank lose and requeue exactly as L1 losers do. The winner's bank is read in S3 and the word reaches the lane in S4 through the response crossbar. Each lane's hot address drives the same-word compare of every lane, so the arbiter registers the winning lane's index and a copy of the lane addresses, and selects each bank's read address from them in S3. The served flags leave the table in S3, and the transition pipeline registers them for S4 on its own side. A hot-row step never misses and never takes an MSHR, so the loop stays six cycles. The hot compare and the key select sit in S1 next to the L1 bank hash, and S2 has only the arbiter and the same-word compare, as on the L1 path.
 
-The commit sequencer loads the rows of the slot being committed after its class maps. It reads the lines of each used row through the L2 (one line for a row of up to 16 entries, two or four for longer rows) and broadcasts each line to every cluster with its slot, group, row, part, key and word offset. Each bank takes at most one word of a line. A read error on one of these lines fails the COMMIT just as a class-map read error does. The rows of a retired slot stay in the table until the next COMMIT of that slot overwrites them. Steps of the other slot never read them, and no step of a slot runs while it is loaded.
+The commit sequencer loads the rows of the slot being committed after its class maps. It reads the lines of each used row through the L2 (one line for a row of up to 16 entries, two or four for longer rows) and broadcasts each line to every cluster with its slot, group, row, part, key and word offset. Each bank takes at most one word of a line. A read error on one of these lines fails the COMMIT just as a class-map read error does. The rows of a retired slot stay in the table until the next COMMIT of that slot overwrites them. Steps of the other slot never read them, and no step of a slot runs while it is loaded. A reload after a parity error writes a row that is marked invalid, so no step reads it either.
 
 Miss handling
 -------------
@@ -209,6 +209,60 @@ A miss parks the thread on an MSHR keyed by line address and version slot and ta
 The MSHR lookup is the L1 tag compare itself. A miss that allocates an MSHR reserves a way of its set as pending, and a later miss to that line matches the pending way and joins. One MSHR is allocated per cycle. A miss also loses when both ways of its set are pending. A fill is written into its bank in one cycle in which that bank is closed to reads, the way becomes valid at the end of that cycle, and the waiters wake from the next cycle on. A cluster writes at most one fill at a time, so the next L2 response waits until the previous fill's waiters have all moved to their wake registers. An MSHR frees in the cycle its last waiter moves into a wake register.
 
 An AXI read error poisons the request. The line is not cached, every waiter completes its step with the error flag, and its thread ends. Because the way goes back to invalid, a miss that arrives while the failed MSHR is still waking its waiters allocates a new MSHR and reads the line again, so for a few cycles two MSHRs can hold one line, of which only one waits for a fill. The group's saved state becomes its start state and the segment's verdict carries the error.
+
+Parity in the cluster
+---------------------
+
+The L1 data RAMs, the hot-row banks and the class RAMs of a cluster carry even parity. An L1 line has one parity bit per 32-bit entry (16 per line), a hot-row word has one bit, and a class RAM row has one bit per group's 6-bit field (16 per row and slot). Each bit is generated from its own entry's write data and written with it. No write computes parity over data read back from the RAM, so a fill or a COMMIT never hides an error in an entry that it does not write. The L1 tags, the group descriptor copies and the thread arrays are flops or flow state and are not covered.
+
+The checks sit where the word is already read, so the loop stays six cycles (``cluster_same_line`` measures it):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Checked in
+     - Action on an error
+   * - L1 data
+     - S4, on the word the bank read
+     - The step is not committed. The bank converts the read into a miss in S4. A way that is still valid takes a new MSHR and is refetched in place, a way that an earlier conversion made pending is joined, and a conversion that gets no MSHR invalidates the way and loses, held as a miss that finds all MSHRs busy when none is free. The waiters wake with their word of the fill.
+   * - Hot-row bank
+     - S4, on the word the bank read
+     - The step loses as a bank loser does. The row is marked invalid in this cluster, and its steps use the L1 until every part of the row has been written again.
+   * - Class RAM
+     - S1, on the group's field
+     - The step loses and the thread is held out of the ready FIFO until the field is written again. A field that fails again after that write ends the thread as a table error.
+
+A conversion is allocated in S4, while tag misses allocate in S3 and park in S4. Every waiter therefore enters the MSHRs in S4, a lane presents at most one waiter a cycle, and a conversion merges with a later miss to its line as any two misses do. The MSHR allocation of a cycle goes to the conversion of the lowest bank if there is one, and the tag misses of that cycle lose. A bank that converts takes no allocation for its own S3 miss in the same cycle, because that miss could choose the converted way as its victim. A word broadcast to many lanes is one read, so it converts once and all its lanes park on the same MSHR.
+
+Each lane tracks one class field that failed, with a flag that is set when the field is written. While the flag is clear, the lane asks for the field's reload once and releases no held thread, so a thread held because all MSHRs were busy also waits in that lane until the write. A field that fails while the flag is set is the table error. A read of the field that passes clears the tracking, and a failure of another field while the flag is set moves the tracking to that field. A failure of another field while the flag is still clear holds its thread without a request, and that field is tracked when the thread fails again after the release.
+
+A hot-row mark asks for the row's reload once. The cluster sends the requests to the commit sequencer one at a time, the hot rows first (lowest row address) and then the class fields (lowest lane). The reloads come back through the normal class-map and hot-row load paths.
+
+An armed injection of a kind and of this cluster stores wrong parity in the next write of the named entry: a fill of the named L1 way, a hot-row line write that covers the named bank and row, or a class write of the named row in the named lane. The cluster pulses ``o_par_injected`` in the next cycle and injects nothing more until the armed bit has dropped.
+
+The parity ports of ``txd_cluster`` are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_par_inject``
+     - in
+     - The control unit's injection register. Kind, unit and index must match, and for the class kind the lane too
+   * - ``o_par_injected``
+     - out
+     - High for one cycle after the write that stored wrong parity
+   * - ``o_par_l1_report``, ``o_par_hot_report``, ``o_par_class_report``
+     - out
+     - Per cycle, registered: the number of failing reads (one per bank read for the L1 and the hot-row table, one per lane for the class RAMs) and the first error by lane, then index. Class fields that fail again after their reload count as uncorrected, all others as corrected
+   * - ``o_reload_valid``, ``o_reload``, ``i_reload_ready``
+     - out, out, in
+     - A reload request for a hot row (slot, group, row) or a class field (slot, group, lane, byte). Valid/ready, held while stalled
+
+The index of a report or an injection is ``{L1 bank, set, way, entry}`` for L1 data, ``{hot bank, slot, group, row}`` for a hot-row word and ``{slot, group, byte}`` for a class field. The lane of an L1 or hot-row report is the lowest lane served by the failing read.
 
 Memory hierarchy
 ----------------
