@@ -503,7 +503,7 @@ Every L1 miss, whether a tag miss or a parity conversion, enters the MSHRs at on
 Reloads
 ~~~~~~~
 
-A cluster sends a reload request (``par_reload_t``: hot row or class entry, slot, group, row, cluster, lane and byte) to the commit sequencer, which holds the requests of all clusters in one queue. The sequencer runs one reload at a time, and only while no COMMIT is running or waiting. A hot-row reload reads the lines of the row (one, two or four, as a COMMIT does) through the L2 and writes them into the table of the cluster that asked. Its last write clears the row's invalid mark. A class reload reads the class-map line that holds the byte and writes the group's field of that byte into the class RAM of the one lane that asked, which releases the threads waiting on the entry. A COMMIT written while a reload runs is accepted at once and starts when the reload has finished.
+A cluster sends a reload request (``par_reload_t``: hot row or class entry, slot, group, row, cluster, lane and byte) to the commit sequencer, which holds the requests of all clusters in one queue. The sequencer runs one reload at a time, and only while no COMMIT is running or waiting. A hot-row reload reads the lines of the row (one, two or four, as a COMMIT does) through the L2 and writes them into the table of the cluster that asked. Its last write clears the row's invalid mark. A class reload reads the line that holds the byte from the class map of every group of the slot, as a COMMIT does, and writes the byte's row into the class RAM of the one lane that asked, which releases the threads waiting on the entry. Each field of the row gets its parity from the data just read. A COMMIT written while a reload runs is accepted at once and starts when the reload has finished.
 
 A read error on a line of a reload ends it. The threads waiting on a class entry then complete their step with a table read error, and a hot row stays invalid until the next COMMIT of its slot, while the L1 serves its steps.
 

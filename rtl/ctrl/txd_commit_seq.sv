@@ -110,18 +110,18 @@ module txd_commit_seq
   logic                                reload_begin;
   logic                                reload_keep;
   par_reload_t                         reload_r;
-  logic       [        ROW_PART_W:0]   reload_parts;
-  logic       [        ROW_PART_W:0]   reload_parts_r;
-  logic       [        ROW_PART_W:0]   reload_issued_r;
-  logic       [        ROW_PART_W:0]   reload_answered_r;
+  logic       [       GROUP_CNT_W-1:0] reload_parts;
+  logic       [       GROUP_CNT_W-1:0] reload_parts_r;
+  logic       [       GROUP_CNT_W-1:0] reload_issued_r;
+  logic       [       GROUP_CNT_W-1:0] reload_answered_r;
   logic                                reload_err_r;
   logic                                reload_load;
   logic                                reload_take;
   logic                                reload_last;
   line_addr_t                          reload_line;
   logic                                reload_class_valid_r;
-  class_t                              reload_class_r;
-  logic                                reload_class_err_r;
+  class_t                              reload_row_r  [NUM_GROUPS];
+  logic       [NUM_GROUPS*CLASS_W-1:0] reload_classes;
 
   // Sequence the commit
   always_comb begin
@@ -396,8 +396,11 @@ module txd_commit_seq
 
   // A hot row of 2^row_shift entries spans one line up to 16 entries
   assign head_gd = i_group_desc[i_reload.slot][i_reload.group];
-  assign reload_parts = (i_reload.is_class || 32'(head_gd.row_shift) <= WORD_SEL_W) ? 'd1 :
-      (ROW_PART_W + 1)'(1) << (head_gd.row_shift - ROW_SHIFT_W'(WORD_SEL_W));
+  // A class reload reads the byte's line of every group's map, so that the
+  // write carries the whole row of the slot as a COMMIT writes it.
+  assign reload_parts = i_reload.is_class ? GROUP_CNT_W'(NUM_GROUPS) :
+      (32'(head_gd.row_shift) <= WORD_SEL_W) ? GROUP_CNT_W'(1) :
+      GROUP_CNT_W'(1) << (head_gd.row_shift - ROW_SHIFT_W'(WORD_SEL_W));
 
   always_ff @(posedge i_clk) begin
     if (reload_begin) begin
@@ -406,8 +409,9 @@ module txd_commit_seq
     end
   end
 
-  // Request the row's lines, or the class map line that holds the byte
-  assign reload_gd = i_group_desc[reload_r.slot][reload_r.group];
+  // Request the row's lines, or the class map lines that hold the byte
+  assign reload_gd = i_group_desc[reload_r.slot][reload_r.is_class ?
+      reload_issued_r[GROUP_W-1:0] : reload_r.group];
   assign reload_row_addr = row_part_addr(reload_gd.table_base, reload_gd.row_shift,
                                          reload_gd.start_state, reload_gd.hot_state, reload_r.row,
                                          reload_issued_r[ROW_PART_W-1:0]);
@@ -429,8 +433,8 @@ module txd_commit_seq
       reload_answered_r <= '0;
       reload_err_r      <= 1'b0;
     end else begin
-      reload_issued_r   <= reload_issued_r + (ROW_PART_W + 1)'(reload_load);
-      reload_answered_r <= reload_answered_r + (ROW_PART_W + 1)'(reload_take);
+      reload_issued_r   <= reload_issued_r + GROUP_CNT_W'(reload_load);
+      reload_answered_r <= reload_answered_r + GROUP_CNT_W'(reload_take);
       if (reload_take && i_l2_resp.err) reload_err_r <= 1'b1;
     end
   end
@@ -440,14 +444,21 @@ module txd_commit_seq
     if (!i_rst_n) begin
       reload_class_valid_r <= 1'b0;
     end else begin
-      reload_class_valid_r <= reload_take && reload_r.is_class;
+      reload_class_valid_r <= reload_take && reload_r.is_class && reload_last;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (reload_take) begin
-      reload_class_r     <= i_l2_resp.data[8*reload_r.byte_value[LINE_OFFSET_W-1:0]+:CLASS_W];
-      reload_class_err_r <= i_l2_resp.err;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (reload_take && i_l2_resp.tag[GROUP_W-1:0] == GROUP_W'(g)) begin
+        reload_row_r[g] <= i_l2_resp.data[8*reload_r.byte_value[LINE_OFFSET_W-1:0]+:CLASS_W];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      reload_classes[g*CLASS_W+:CLASS_W] = reload_row_r[g];
     end
   end
 
@@ -489,10 +500,10 @@ module txd_commit_seq
     if (reload_class_valid_r) begin
       o_class_wr.slot = reload_r.slot;
       o_class_wr.row = reload_r.byte_value;
-      o_class_wr.classes = {NUM_GROUPS{reload_class_r}};
+      o_class_wr.classes = reload_classes;
       o_class_wr.group_en = NUM_GROUPS'(1) << reload_r.group;
       o_class_wr.reload = 1'b1;
-      o_class_wr.err = reload_class_err_r;
+      o_class_wr.err = reload_err_r;
       o_class_wr.cluster = reload_r.cluster;
       o_class_wr.lane = reload_r.lane;
     end
@@ -544,7 +555,8 @@ module txd_commit_seq
   else $error("txd_commit_seq: class reload in the cycle of a COMMIT row");
   a_reload_parts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == SEQ_RELOAD |-> reload_parts_r != '0 && 32'(reload_parts_r) <= ROW_PARTS)
+      state_r == SEQ_RELOAD |-> reload_parts_r != '0 &&
+      32'(reload_parts_r) <= (reload_r.is_class ? NUM_GROUPS : ROW_PARTS))
   else $error("txd_commit_seq: reload with no lines or too many");
   a_clear_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -442,9 +442,12 @@ package txd_pkg;
   } win_resp_t;
 
   // Class RAM row write, commit sequencer to every lane
-  // A COMMIT writes every group of the row in every lane. A reload writes the
-  // one group that group_en names, in one lane of one cluster, and a reload
-  // whose line read failed (err) writes nothing and ends the waiting steps.
+  // A COMMIT writes every group of the row in every lane. A reload carries the
+  // whole row of the slot, read from the class maps as a COMMIT reads it, and
+  // only the lane and cluster it names take it. group_en marks the field that
+  // failed, which must be written; the other fields may be written too, since
+  // their data is fresh. A reload whose line read failed (err) writes nothing
+  // and ends the waiting steps with a table read error.
   typedef struct packed {
     logic                            slot;
     logic [7:0]                      row;

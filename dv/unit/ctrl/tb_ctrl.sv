@@ -708,9 +708,13 @@ module tb_ctrl;
   endtask
 
   // Expected reload writes, from the memory image and the descriptors the test wrote
-  task automatic expect_class_write(int cluster, int slot, int group, int lane, int byte_value, bit err);
+  // The write carries the byte's class of every group of the slot
+  function automatic class_t expected_class(int slot, int group, int byte_value);
     line_addr_t line = line_addr_t'(group_map(slot, group) >> LINE_OFFSET_W) + line_addr_t'(byte_value / 64);
-    class_t expected = class_t'(mem_word(line, (byte_value % 64) / 4) >> (8 * (byte_value % 4)));
+    return class_t'(mem_word(line, (byte_value % 64) / 4) >> (8 * (byte_value % 4)));
+  endfunction
+
+  task automatic expect_class_write(int cluster, int slot, int group, int lane, int byte_value, bit err);
     class_wr_t w;
     if (class_seen.size() == 0) begin
       fail($sformatf("no class reload write for cluster %0d lane %0d byte 0x%02h", cluster, lane, byte_value));
@@ -722,9 +726,11 @@ module tb_ctrl;
           "class reload write: cluster %0d lane %0d slot %0d row 0x%02h groups 0x%04h err %b", w.cluster,
           w.lane, w.slot, w.row, w.group_en, w.err));
     if (!err) begin
-      check(w.classes[CLASS_W*group+:CLASS_W] == expected, $sformatf(
-            "class reload of byte 0x%02h, group %0d: class %0d, expected %0d", byte_value, group,
-            w.classes[CLASS_W*group+:CLASS_W], expected));
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        check(w.classes[CLASS_W*g+:CLASS_W] == expected_class(slot, g, byte_value), $sformatf(
+              "class reload of byte 0x%02h, group %0d: class %0d, expected %0d", byte_value, g,
+              w.classes[CLASS_W*g+:CLASS_W], expected_class(slot, g, byte_value)));
+      end
     end
   endtask
 
@@ -827,7 +833,8 @@ module tb_ctrl;
     wait_commit(1);
     wait_reloads();
     expect_class_write(3, 0, 4, 30, 8'h20, 1'b0);
-    check(reload_requests == requests_before + 1, "reload during the COMMIT not run once after it");
+    check(reload_requests == requests_before + NUM_GROUPS, $sformatf(
+          "reload during the COMMIT read %0d lines, expected %0d", reload_requests - requests_before, NUM_GROUPS));
     check(sweep_cycle > last_class_write, $sformatf(
           "sweep of slot 0 at cycle %0d, before its reload's write at %0d", sweep_cycle, last_class_write));
     check(last_class_write > commit_done_cycle, $sformatf(
