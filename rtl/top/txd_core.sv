@@ -518,32 +518,15 @@ module txd_core
         .o_report_end    (report_end[c]),
         .o_report_seg    (report_seg[c]),
         .o_report_gidx   (report_gidx[c]),
-        .i_par_inject    ('0),
-        .o_par_injected  (),
-        .o_par_l1_report (),
-        .o_par_hot_report(),
-        .o_par_class_report(),
-        .o_reload_valid  (),
-        .o_reload        (),
-        .i_reload_ready  (1'b0)
+        .i_par_inject      (par_inject),
+        .o_par_injected    (par_cluster_injected[c]),
+        .o_par_l1_report   (par_l1_report[c]),
+        .o_par_hot_report  (par_hot_report[c]),
+        .o_par_class_report(par_class_report[c]),
+        .o_reload_valid    (reload_valid[c]),
+        .o_reload          (reload[c]),
+        .i_reload_ready    (reload_ready[c])
     );
-  end
-
-  // Parity outputs of units built without parity read as quiet
-  always_comb begin
-    par_cluster_injected = '0;
-    par_l2_injected = 1'b0;
-    reload_valid = '0;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      par_l1_report[c] = '0;
-      par_hot_report[c] = '0;
-      par_class_report[c] = '0;
-      reload[c] = '0;
-    end
-    for (int b = 0; b < L2_BANKS; b++) begin
-      par_tag_report[b]  = '0;
-      par_data_report[b] = '0;
-    end
   end
 
   // Match unit
@@ -576,8 +559,7 @@ module txd_core
       .i_group_desc       (group_desc)
   );
 
-  // L2, with its parity ports open until the control unit takes them
-  // verilator lint_off PINCONNECTEMPTY
+  // L2
   txd_l2 u_l2 (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -600,12 +582,11 @@ module txd_core
       .o_init_done        (l2_init_done),
       .o_stat_miss        (stat_l2_miss),
       .o_stat_mshr_full   (stat_l2_mshr_full),
-      .i_par_inject       ('0),
-      .o_par_injected     (),
-      .o_par_tag_report   (),
-      .o_par_data_report  ()
+      .i_par_inject       (par_inject),
+      .o_par_injected     (par_l2_injected),
+      .o_par_tag_report   (par_tag_report),
+      .o_par_data_report  (par_data_report)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // DRAM master
   txd_axi_master u_axi_master (
