@@ -51,7 +51,9 @@ module txd_hot_table
   logic      [HOT_DEPTH-1:0] row_written;
   logic      [HOT_DEPTH-1:0] invalid_r;
   logic      [HOT_DEPTH-1:0] reload_r;
-  logic      [ROW_PARTS-1:0] parts_r       [HOT_DEPTH];
+  logic      [HOT_BANKS-1:0] bank_wr_en;
+  class_t                    row_err_bank  [HOT_DEPTH];
+  class_t                    fail_bank_r   [HOT_DEPTH];
 
   // Arbitration
   txd_hot_arb u_arb (
@@ -92,6 +94,7 @@ module txd_hot_table
     assign wr_class = hot_bank(CLASS_W'(b), wr_r.key);
     assign wr_en = wr_valid_r && (wr_class[CLASS_W-1-:WORD_HIGH_W] == wr_r.part);
     assign wr_word = wr_r.word_offset | wr_class[WORD_SEL_W-1:0];
+    assign bank_wr_en[b] = wr_en;
 
     // Store even parity of the word, inverted once for an injection
     assign bank_flip[b] = i_inject && wr_en
@@ -141,14 +144,22 @@ module txd_hot_table
   // Check the parity of every word read
   always_comb begin
     row_err = '0;
-    for (int b = 0; b < HOT_BANKS; b++) begin
+    for (int r = 0; r < HOT_DEPTH; r++) begin
+      row_err_bank[r] = '0;
+    end
+    for (int b = HOT_BANKS - 1; b >= 0; b--) begin
       bank_err[b] = s4_bank_valid_r[b] && (^{bank_par[b], bank_word[b]});
-      if (bank_err[b]) row_err[s4_bank_addr_r[b]] = 1'b1;
+      if (bank_err[b]) begin
+        row_err[s4_bank_addr_r[b]] = 1'b1;
+        row_err_bank[s4_bank_addr_r[b]] = CLASS_W'(b);
+      end
     end
   end
 
-  // Mark failed rows invalid until every part of the row is written again
-  // The parts of a reload may arrive in any order, so the mark waits for all of them.
+  // Mark failed rows invalid until the failed word is written again
+  // A row of up to 16 entries is loaded as one part, so the mark waits for the
+  // part that holds the failed bank, whichever the row's length. The parts of a
+  // reload may arrive in any order.
   always_comb begin
     row_written = '0;
     for (int r = 0; r < HOT_DEPTH; r++) begin
@@ -160,24 +171,23 @@ module txd_hot_table
     if (!i_rst_n) begin
       invalid_r <= '0;
       reload_r  <= '0;
-      for (int r = 0; r < HOT_DEPTH; r++) begin
-        parts_r[r] <= '0;
-      end
     end else begin
       for (int r = 0; r < HOT_DEPTH; r++) begin
         if (row_err[r] && !invalid_r[r]) begin
           invalid_r[r] <= 1'b1;
           reload_r[r]  <= 1'b1;
-          parts_r[r]   <= '0;
-        end else if (invalid_r[r] && row_written[r]) begin
-          parts_r[r][wr_r.part] <= 1'b1;
-          if ((parts_r[r] | (ROW_PARTS'(1) << wr_r.part)) == '1) begin
-            invalid_r[r] <= 1'b0;
-            reload_r[r]  <= 1'b0;
-          end
+        end else if (invalid_r[r] && row_written[r] && bank_wr_en[fail_bank_r[r]]) begin
+          invalid_r[r] <= 1'b0;
+          reload_r[r]  <= 1'b0;
         end
         if (i_reload_take && i_reload_addr == HOT_ADDR_W'(r)) reload_r[r] <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < HOT_DEPTH; r++) begin
+      if (row_err[r] && !invalid_r[r]) fail_bank_r[r] <= row_err_bank[r];
     end
   end
 
