@@ -228,7 +228,7 @@ The checks sit where the word is already read, so the loop stays six cycles (``c
      - The step is not committed. The bank converts the read into a miss in S4. A way that is still valid takes a new MSHR and is refetched in place, a way that an earlier conversion made pending is joined, and a conversion that gets no MSHR invalidates the way and loses, held as a miss that finds all MSHRs busy when none is free. The waiters wake with their word of the fill.
    * - Hot-row bank
      - S4, on the word the bank read
-     - The step loses as a bank loser does. The row is marked invalid in this cluster, and its steps use the L1 until every part of the row has been written again.
+     - The step loses as a bank loser does. The row is marked invalid in this cluster, and its steps use the L1 until the part of the row that holds the failed word has been written again.
    * - Class RAM
      - S1, on the group's field
      - The step loses and the thread is held out of the ready FIFO until the field is written again. A field that fails again after that write ends the thread as a table error.
