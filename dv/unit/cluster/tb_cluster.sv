@@ -205,11 +205,26 @@ module tb_cluster;
       .i_l2_resp_valid  (cs_resp_valid),
       .o_l2_resp_ready  (cs_resp_ready),
       .i_l2_resp        (cs_resp),
-      .o_class_wr_valid (class_wr_valid),
-      .o_class_wr       (class_wr),
-      .o_hot_wr_valid   (hot_wr_valid),
-      .o_hot_wr         (hot_wr)
+      .o_class_wr_valid (cs_class_wr_valid),
+      .o_class_wr       (cs_class_wr),
+      .o_hot_wr_valid   (cs_hot_wr_valid),
+      .o_hot_wr         (cs_hot_wr)
   );
+
+  // Reload writes of the bench share the commit sequencer's write path
+  logic      cs_class_wr_valid;
+  class_wr_t cs_class_wr;
+  logic      cs_hot_wr_valid;
+  hot_wr_t   cs_hot_wr;
+  logic      tb_class_wr_valid;
+  class_wr_t tb_class_wr;
+  logic      tb_hot_wr_valid;
+  hot_wr_t   tb_hot_wr;
+
+  assign class_wr_valid = cs_class_wr_valid || tb_class_wr_valid;
+  assign class_wr = tb_class_wr_valid ? tb_class_wr : cs_class_wr;
+  assign hot_wr_valid = cs_hot_wr_valid || tb_hot_wr_valid;
+  assign hot_wr = tb_hot_wr_valid ? tb_hot_wr : cs_hot_wr;
 
   // L1 data parity test state
   bit              par_l1;
@@ -1938,6 +1953,7 @@ module tb_cluster;
   bit     pred_valid            [NUM_LANES];
   bit     pred_hot              [NUM_LANES];
   bit     pred_cerr             [NUM_LANES];
+  bit     pred_injected         [NUM_LANES];
   longint hot_issued;
   longint hot_served_sum;
   longint hot_served_all;
@@ -1958,6 +1974,9 @@ module tb_cluster;
       bit cold_seen[NUM_VSLOTS*NUM_GROUPS];
       int served;
       for (int l = 0; l < NUM_LANES; l++) begin
+        // A step on an injected word may leave the hot path: its row is marked
+        // or its class is held, and a class that fails again is a table error
+        if (pred_valid[l] && pred_injected[l] && !dut.u_xpipe.s2_hot[l]) continue;
         if (pred_valid[l] != dut.u_xpipe.s2_valid[l] || (pred_valid[l]
             && (pred_hot[l] != dut.u_xpipe.s2_hot[l] || pred_cerr[l] != dut.u_xpipe.s2_class_err[l]))) begin
           fail($sformatf(
@@ -1988,6 +2007,7 @@ module tb_cluster;
           g = int'(is.svec.group);
           pred_cerr[l] = (int'(is.cls) >> row_shift[sl][g]) != 0;
           pred_hot[l] = !pred_cerr[l] && is_hot_state(sl, g, is.svec.state);
+          pred_injected[l] = step_injected(l, is);
           if (pred_cerr[l]) begin
             if (is_hot_state(sl, g, is.svec.state)) class_err_hot++;
             else class_err_cold++;
@@ -2015,116 +2035,6 @@ module tb_cluster;
 
   real useful;
   int  min_useful;
-
-  // L1 data parity: one injection at a time, on the first word a group of
-  // batches reads, in a set that no earlier thread has read, so that the line
-  // fills way 0. Every error must name an injected word and count once.
-
-  function automatic int l1_set_key(input line_addr_t ln);
-    return int'(line_hash(ln)) * L1_SETS + int'(ln[2:0]);
-  endfunction
-
-  function automatic void arm_l1_injection();
-    par_groups++;
-    par_arm_wanted = !par_pending;
-    if (par_pending) par_group_first = null;
-  endfunction
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      par_inject   <= '0;
-      reload_ready <= 1'b1;
-    end else begin
-      // Arm on the group's first word once its thread is built
-      if (par_arm_wanted && par_group_first != null) begin
-        thread_c t;
-        addr_t a;
-        line_addr_t ln;
-        int key;
-        int index;
-        t = par_group_first;
-        par_arm_wanted = 0;
-        a = t.rec.table_base | (addr_t'(t.state_at[0]) << (t.rec.row_shift + 2))
-            | (addr_t'(t.class_at[0]) << 2);
-        ln = a[ADDR_W-1:LINE_OFFSET_W];
-        key = l1_set_key(ln);
-        if (!par_first_set_fresh || t.exp[0].err || t.exp[0].fill_err
-            || is_hot_state(int'(t.rec.svec.slot), int'(t.rec.svec.group), t.state_at[0])) begin
-          $display("tb_cluster: %0d: group of thread %0d not armed, set %0d already used", cycle, t.id,
-                   key);
-        end else begin
-          index = (int'(line_hash(ln)) << 8) | (int'(ln[2:0]) << 5) | (0 << 4)
-              | int'(a[LINE_OFFSET_W-1:2]);
-          par_index_group[index] = par_arms;
-          par_inject.armed <= 1'b1;
-          par_inject.word.kind <= PAR_L1_DATA;
-          par_inject.word.unit <= '0;
-          par_inject.word.lane <= '0;
-          par_inject.word.index <= PAR_INDEX_W'(index);
-          par_pending = 1;
-          par_arms++;
-          $display("tb_cluster: %0d: armed L1 word %0h for thread %0d", cycle, index, t.id);
-        end
-        par_group_first = null;
-      end
-      if (par_injected) begin
-        par_pulses++;
-        if (!par_inject.armed) fail("injection pulse while not armed");
-        par_inject.armed <= 1'b0;
-        par_pending = 0;
-      end
-
-      // Check the reports against the injected words
-      if (par_l1_report.first_valid || par_l1_report.corrected != 0
-          || par_l1_report.uncorrected != 0) begin
-        int index;
-        par_reports++;
-        index = int'(par_l1_report.first.index);
-        if (!par_l1_report.first_valid || par_l1_report.first.kind != PAR_L1_DATA
-            || par_l1_report.first.unit != 0) begin
-          fail($sformatf("L1 parity report without a valid first error: %p", par_l1_report));
-        end else if (!par_index_group.exists(index)) begin
-          fail($sformatf("L1 parity error on word %0h, which was never injected", index));
-        end else begin
-          par_group_seen[par_index_group[index]] = 1'b1;
-        end
-        // The lane named first must not commit the step it read the word for
-        if (dut.result_valid[par_l1_report.first.lane]
-            && dut.result[par_l1_report.first.lane].outcome == STEP_HIT) begin
-          fail($sformatf("lane %0d committed a step whose word failed its parity check",
-                         par_l1_report.first.lane));
-        end
-        if (par_l1_report.corrected != 1 || par_l1_report.uncorrected != 0) begin
-          fail($sformatf("L1 parity report counts %0d corrected, %0d uncorrected, expected 1 and 0",
-                         par_l1_report.corrected, par_l1_report.uncorrected));
-        end
-      end
-      if (par_hot_report != '0 || par_class_report != '0) begin
-        fail("hot-row or class parity report without an injection of that kind");
-      end
-      if (reload_valid) fail("reload request without a hot-row or class error");
-
-      // Note broadcast reads and back-to-back reads of a failing word
-      if ($countones(dut.u_xpipe.s4_l1_par_err) > 1) par_bcast++;
-      if ((par_bank_err_r & dut.u_xpipe.s4_bank_par_err) != '0) par_repeat++;
-      par_bank_err_r <= dut.u_xpipe.s4_bank_par_err;
-    end
-  end
-
-
-  task automatic final_par_checks();
-    if (!par_l1) return;
-    $display("tb_cluster: L1 parity: %0d groups, %0d armed, %0d injected, %0d reports", par_groups,
-             par_arms, par_pulses, par_reports);
-    if (par_pulses != par_arms) fail($sformatf("%0d injections armed, %0d stored", par_arms,
-                                                par_pulses));
-    for (int g = 0; g < par_arms; g++) begin
-      if (!par_group_seen.exists(g)) fail($sformatf("injection %0d was never read back", g));
-    end
-    expect_cover("par_l1", par_reports);
-    expect_cover("par_bcast", par_bcast);
-    expect_cover("par_repeat", par_repeat);
-  endtask
 
   task automatic expect_cover(input string name, input longint count);
     if ($test$plusargs({"expect_", name})) begin
@@ -2159,6 +2069,8 @@ module tb_cluster;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    plan_table_injections();
+    repeat (2) @(posedge clk);
     // Load both slots, the first one after a failed load when asked
     if ($test$plusargs("hot_load_err")) begin
       addr_t row;
@@ -2296,5 +2208,329 @@ module tb_cluster;
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
+
+  // L1 data parity: one injection at a time, on the first word a group of
+  // batches reads, in a set that no earlier thread has read, so that the line
+  // fills way 0. Every error must name an injected word and count once.
+
+  function automatic int l1_set_key(input line_addr_t ln);
+    return int'(line_hash(ln)) * L1_SETS + int'(ln[2:0]);
+  endfunction
+
+  function automatic void arm_l1_injection();
+    par_groups++;
+    par_arm_wanted = !par_pending;
+    if (par_pending) par_group_first = null;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      par_inject   <= '0;
+      reload_ready <= 1'b1;
+    end else begin
+      // Arm the planned hot-row and class words one at a time
+      if (!par_pending && !par_inject.armed && par_plan.size() > 0) begin
+        par_word_t w;
+        w = par_plan.pop_front();
+        par_inject.armed <= 1'b1;
+        par_inject.word <= w;
+        par_pending = 1;
+        par_arms++;
+        $display("tb_cluster: %0d: armed %s word %0h lane %0d", cycle, w.kind.name(), w.index,
+                 w.lane);
+      end
+
+      // Arm on the group's first word once its thread is built
+      if (par_arm_wanted && par_group_first != null) begin
+        thread_c t;
+        addr_t a;
+        line_addr_t ln;
+        int key;
+        int index;
+        t = par_group_first;
+        par_arm_wanted = 0;
+        a = t.rec.table_base | (addr_t'(t.state_at[0]) << (t.rec.row_shift + 2))
+            | (addr_t'(t.class_at[0]) << 2);
+        ln = a[ADDR_W-1:LINE_OFFSET_W];
+        key = l1_set_key(ln);
+        if (!par_first_set_fresh || t.exp[0].err || t.exp[0].fill_err
+            || is_hot_state(int'(t.rec.svec.slot), int'(t.rec.svec.group), t.state_at[0])) begin
+          $display("tb_cluster: %0d: group of thread %0d not armed, set %0d already used", cycle, t.id,
+                   key);
+        end else begin
+          index = (int'(line_hash(ln)) << 8) | (int'(ln[2:0]) << 5) | (0 << 4)
+              | int'(a[LINE_OFFSET_W-1:2]);
+          par_index_group[index] = par_arms;
+          par_inject.armed <= 1'b1;
+          par_inject.word.kind <= PAR_L1_DATA;
+          par_inject.word.unit <= '0;
+          par_inject.word.lane <= '0;
+          par_inject.word.index <= PAR_INDEX_W'(index);
+          par_pending = 1;
+          par_arms++;
+          $display("tb_cluster: %0d: armed L1 word %0h for thread %0d", cycle, index, t.id);
+        end
+        par_group_first = null;
+      end
+      if (par_injected) begin
+        par_pulses++;
+        if (!par_inject.armed) fail("injection pulse while not armed");
+        par_inject.armed <= 1'b0;
+        par_pending = 0;
+      end
+
+      // Check the reports against the injected words
+      if (par_l1_report.first_valid || par_l1_report.corrected != 0
+          || par_l1_report.uncorrected != 0) begin
+        int index;
+        par_reports++;
+        index = int'(par_l1_report.first.index);
+        if (!par_l1_report.first_valid || par_l1_report.first.kind != PAR_L1_DATA
+            || par_l1_report.first.unit != 0) begin
+          fail($sformatf("L1 parity report without a valid first error: %p", par_l1_report));
+        end else if (!par_index_group.exists(index)) begin
+          fail($sformatf("L1 parity error on word %0h, which was never injected", index));
+        end else begin
+          par_group_seen[par_index_group[index]] = 1'b1;
+        end
+        // The lane named first must not commit the step it read the word for
+        if (dut.result_valid[par_l1_report.first.lane]
+            && dut.result[par_l1_report.first.lane].outcome == STEP_HIT) begin
+          fail($sformatf("lane %0d committed a step whose word failed its parity check",
+                         par_l1_report.first.lane));
+        end
+        if (par_l1_report.corrected != 1 || par_l1_report.uncorrected != 0) begin
+          fail($sformatf("L1 parity report counts %0d corrected, %0d uncorrected, expected 1 and 0",
+                         par_l1_report.corrected, par_l1_report.uncorrected));
+        end
+      end
+      check_table_report(par_hot_report, PAR_HOT_ROW);
+      check_table_report(par_class_report, PAR_CLASS);
+      if (reload_valid && reload_ready) take_reload(reload_rec);
+
+      // Note broadcast reads and back-to-back reads of a failing word
+      if ($countones(dut.u_xpipe.s4_l1_par_err) > 1) par_bcast++;
+      if ((par_bank_err_r & dut.u_xpipe.s4_bank_par_err) != '0) par_repeat++;
+      par_bank_err_r <= dut.u_xpipe.s4_bank_par_err;
+    end
+  end
+
+
+  // Hot-row and class words: planned before the commit of slot 0, so that the
+  // commit writes them with wrong parity, and reloaded by the bench on request
+  par_word_t       par_plan[$];
+  int              par_table_seen[longint];
+  int              par_table_reports;
+  longint          par_hot_word;
+  int              par_class_read;
+  int              par_reloads;
+  par_reload_t     reload_queue[$];
+  longint          reload_due[$];
+
+  function automatic longint table_key(input par_word_t w);
+    return (longint'(w.kind) << 40) | (longint'(w.kind == PAR_CLASS ? w.lane : 0) << 32)
+        | longint'(w.index);
+  endfunction
+
+  // The class words come first, because a COMMIT writes the class maps before
+  // the hot rows. The hot word is the most frequent class below 16 (part 0 of
+  // its row) of the start row of the group with the shortest rows.
+  function automatic void plan_table_injections();
+    if ($test$plusargs("par_class")) begin
+      for (int i = 0; i < 16; i++) begin
+        par_word_t w;
+        w = '0;
+        w.kind = PAR_CLASS;
+        w.lane = PAR_LANE_W'((5 * i + 3) % NUM_LANES);
+        w.index = PAR_INDEX_W'({1'b0, 4'(i % USED_GROUPS), 8'(8'h08 + 15 * i)});
+        par_plan.push_back(w);
+        par_table_seen[table_key(w)] = 0;
+      end
+    end
+    if ($test$plusargs("par_hot")) begin
+      par_word_t w;
+      int g;
+      int best;
+      int best_count;
+      g = 0;
+      for (int k = 1; k < USED_GROUPS; k++) if (row_shift[0][k] < row_shift[0][g]) g = k;
+      best = 0;
+      best_count = -1;
+      for (int c = 0; c < 16; c++) begin
+        int n;
+        n = 0;
+        for (int b = 0; b < 256; b++) n += int'(class_of(0, g, b) == c);
+        if (n > best_count) begin
+          best = c;
+          best_count = n;
+        end
+      end
+      w = '0;
+      w.kind = PAR_HOT_ROW;
+      w.index = PAR_INDEX_W'({6'(hot_bank(class_t'(best), class_t'(hot_key[0][g][0]))), 1'b0,
+                              4'(g), 1'b0});
+      par_plan.push_back(w);
+      par_table_seen[table_key(w)] = 0;
+      par_hot_word = table_key(w);
+    end
+  endfunction
+
+  // Whether a step reads a hot-row or class word that was injected
+  function automatic bit step_injected(input int lane, input issue_t is);
+    thread_c t;
+    par_word_t w;
+    int k;
+    int b;
+    if (par_table_seen.size() == 0) return 0;
+    t = by_entry[lane][is.entry];
+    if (t == null) return 0;
+    k = int'(is.svec.offset);
+    b = page_mem[t.pages[k/PAGE_BYTES]][k%PAGE_BYTES];
+    w = '0;
+    w.kind = PAR_CLASS;
+    w.lane = PAR_LANE_W'(lane);
+    w.index = PAR_INDEX_W'({is.svec.slot, is.svec.group, 8'(b)});
+    if (par_table_seen.exists(table_key(w))) return 1;
+    for (int r = 0; r < HOT_ROWS; r++) begin
+      if (is_hot_state(int'(is.svec.slot), int'(is.svec.group), is.svec.state)) begin
+        w = '0;
+        w.kind = PAR_HOT_ROW;
+        w.index = PAR_INDEX_W'({6'(hot_bank(is.cls, class_t'(hot_key[is.svec.slot][is.svec.group][r]))),
+                                is.svec.slot, is.svec.group, 1'(r)});
+        if (par_table_seen.exists(table_key(w))) return 1;
+        // Other words of a marked row go to the L1 too
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          w.index = PAR_INDEX_W'({6'(c), is.svec.slot, is.svec.group, 1'(r)});
+          if (par_table_seen.exists(table_key(w))) return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic check_table_report(input par_report_t r, input par_kind_e kind);
+    par_word_t w;
+    if (r == '0) return;
+    par_table_reports++;
+    w = r.first;
+    if (!r.first_valid || w.kind != kind || w.unit != 0 || r.uncorrected != 0
+        || r.corrected == 0) begin
+      fail($sformatf("%s parity report is malformed: %p", kind.name(), r));
+    end else if (!par_table_seen.exists(table_key(w))) begin
+      fail($sformatf("%s parity error on word %0h lane %0d, which was never injected", kind.name(),
+                     w.index, w.lane));
+    end else begin
+      par_table_seen[table_key(w)]++;
+    end
+  endtask
+
+  task automatic take_reload(input par_reload_t r);
+    par_word_t w;
+    w = '0;
+    if (r.is_class) begin
+      w.kind = PAR_CLASS;
+      w.lane = PAR_LANE_W'(r.lane);
+      w.index = PAR_INDEX_W'({r.slot, r.group, r.byte_value});
+    end else begin
+      w.kind = PAR_HOT_ROW;
+    end
+    if (r.cluster != 0) fail($sformatf("reload request of cluster %0d", r.cluster));
+    if (r.is_class && !par_table_seen.exists(table_key(w))) begin
+      fail($sformatf("class reload of lane %0d entry %0h, which was never injected", r.lane,
+                     w.index));
+    end
+    par_reloads++;
+    reload_queue.push_back(r);
+    reload_due.push_back(cycle + $urandom_range(80, 20));
+  endtask
+
+  // Write a requested reload once it is due, as the commit sequencer would
+  int reload_part;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tb_class_wr_valid <= 1'b0;
+      tb_hot_wr_valid <= 1'b0;
+      reload_part = 0;
+    end else begin
+      tb_class_wr_valid <= 1'b0;
+      tb_hot_wr_valid <= 1'b0;
+      if (reload_queue.size() > 0 && reload_due[0] <= cycle && !commit_busy) begin
+        par_reload_t r;
+        r = reload_queue[0];
+        if (r.is_class) begin
+          class_wr_t c;
+          c.slot = r.slot;
+          c.row = r.byte_value;
+          for (int g = 0; g < NUM_GROUPS; g++) begin
+            c.classes[g*CLASS_W+:CLASS_W] = class_t'(class_of(int'(r.slot), g, int'(r.byte_value)));
+          end
+          tb_class_wr <= c;
+          tb_class_wr_valid <= 1'b1;
+          void'(reload_queue.pop_front());
+          void'(reload_due.pop_front());
+        end else begin
+          hot_wr_t h;
+          addr_t a;
+          int st;
+          int s;
+          int g;
+          s = int'(r.slot);
+          g = int'(r.group);
+          st = (r.row == 0) ? start_state[s][g] : hot_state[s][g];
+          a = table_base(s, g) | (addr_t'(st) << (row_shift[s][g] + 2)) | (addr_t'(reload_part) << 6);
+          h.slot = r.slot;
+          h.group = r.group;
+          h.row = r.row;
+          h.part = ROW_PART_W'(reload_part);
+          h.key = class_t'(hot_key[s][g][r.row]);
+          h.word_offset = a[LINE_OFFSET_W-1:2];
+          h.data = commit_line(a[ADDR_W-1:LINE_OFFSET_W]);
+          tb_hot_wr <= h;
+          tb_hot_wr_valid <= 1'b1;
+          reload_part++;
+          if (reload_part * LINE_WORDS >= (1 << row_shift[s][g])) begin
+            reload_part = 0;
+            void'(reload_queue.pop_front());
+            void'(reload_due.pop_front());
+          end
+        end
+      end
+    end
+  end
+
+  task automatic final_par_checks();
+    if (par_table_seen.size() > 0) begin
+      $display("tb_cluster: table parity: %0d armed, %0d injected, %0d reports, %0d reloads",
+               par_arms, par_pulses, par_table_reports, par_reloads);
+      if (par_pulses != par_arms || par_plan.size() > 0) fail("planned injections not all stored");
+      // Random bytes read each class word only a few times, so the hot word must be
+      // read back and the class words are counted
+      par_class_read = 0;
+      foreach (par_table_seen[k]) begin
+        if (k != par_hot_word && par_table_seen[k] > 0) par_class_read++;
+      end
+      if ($test$plusargs("par_hot") && par_table_seen[par_hot_word] == 0) begin
+        fail("injected hot-row word never read back");
+      end
+      expect_cover("par_class_read", par_class_read);
+      if (dut.u_hot.invalid_r != '0) fail("hot rows still marked invalid at the end");
+      if (dut.class_wait != '0) fail("lanes still wait for a class reload at the end");
+      if (reload_queue.size() > 0) fail("reloads left unwritten at the end");
+      expect_cover("par_table", par_table_reports);
+      expect_cover("par_reload", par_reloads);
+    end
+    if (!par_l1) return;
+    $display("tb_cluster: L1 parity: %0d groups, %0d armed, %0d injected, %0d reports", par_groups,
+             par_arms, par_pulses, par_reports);
+    if (par_pulses != par_arms) fail($sformatf("%0d injections armed, %0d stored", par_arms,
+                                                par_pulses));
+    for (int g = 0; g < par_arms; g++) begin
+      if (!par_group_seen.exists(g)) fail($sformatf("injection %0d was never read back", g));
+    end
+    expect_cover("par_l1", par_reports);
+    expect_cover("par_bcast", par_bcast);
+    expect_cover("par_repeat", par_repeat);
+  endtask
 
 endmodule
