@@ -220,6 +220,12 @@ package txd_ref_pkg;
     int unsigned hot_hits;
     ref_thread_t threads[$];
 
+    // Table RAM reads of every step and accept, keyed by par_read_key() and the byte address
+    int unsigned class_reads[longint];
+    int unsigned hot_reads[longint];
+    int unsigned l1_reads[longint];
+    int unsigned match_reads[longint];
+
     function new(txd_mem mem);
       this.mem = mem;
       byte_limit = BYTE_LIMIT_RESET;
@@ -235,6 +241,9 @@ package txd_ref_pkg;
         slot_epoch[s] = '0;
       end
       foreach (desc_words[s, g, w]) desc_words[s][g][w] = '0;
+      foreach (desc_words[s, g]) begin
+        desc_words[s][g][GD_HOT_KEY/4] = {18'd0, 6'(4 * g + 2 + s), 2'd0, 6'(4 * g + s)};
+      end
       foreach (profiles[s, p]) profiles[s][p] = '0;
       foreach (counters[i]) counters[i] = 0;
     endfunction
@@ -380,6 +389,7 @@ package txd_ref_pkg;
       hot = desc_words[slot][group][GD_HOT_STATE/4];
       for (int k = 0; k < len; k++) begin
         value = payload[k];
+        class_reads[class_read_key(slot, group, value)]++;
 
         // Count a window fetch for every 16 bytes the walk takes up
         if (k % WINDOW_BYTES == 0) counters[CNT_WINDOW_FETCH]++;
@@ -401,7 +411,12 @@ package txd_ref_pkg;
         trans = trans_t'(mem.read_word32(entry_addr));
 
         // A step from the start state or a valid hot state is served by the hot-row table
-        if (state == d.start_state || (hot[HOT_STATE_VALID] && state == hot[STATE_W-1:0])) hot_hits++;
+        if (state == d.start_state || (hot[HOT_STATE_VALID] && state == hot[STATE_W-1:0])) begin
+          hot_hits++;
+          hot_reads[hot_read_key(slot, group, state != d.start_state, class_map[slot][group][value])]++;
+        end else begin
+          l1_reads[longint'(entry_addr)]++;
+        end
         if (int'(d.state_bits) < STATE_W && (trans.next_state >> d.state_bits) != 0) begin
           counters[CNT_TABLE_ERR]++;
           err   = 1;
@@ -412,6 +427,14 @@ package txd_ref_pkg;
         state = trans.next_state;
         if (trans.accept) accept(d, state, trans.list, group, k + 1, list, err);
       end
+    endfunction
+
+    function longint class_read_key(bit slot, group_t group, logic [7:0] value);
+      return (longint'(slot) << 12) | (longint'(group) << 8) | longint'(value);
+    endfunction
+
+    function longint hot_read_key(bit slot, group_t group, bit row, class_t cls);
+      return (longint'(slot) << 11) | (longint'(group) << 7) | (longint'(row) << 6) | longint'(cls);
     endfunction
 
     // Next state of one step, for tests that aim at one table line
@@ -437,6 +460,7 @@ package txd_ref_pkg;
       ref_event_t ev;
       record_addr = d.match_base + (addr_t'(state) << 2);
       failed = mem.is_error(record_addr[ADDR_W-1:LINE_OFFSET_W]);
+      match_reads[longint'(record_addr)]++;
       if (!failed) begin
         record = mem.read_word32(record_addr);
         if (!is_list) begin
@@ -446,6 +470,7 @@ package txd_ref_pkg;
           for (int i = 0; i < int'(header.count); i++) begin
             addr_t rule_addr;
             rule_addr = d.match_base + addr_t'(header.list_offset) + addr_t'(2 * i);
+            match_reads[longint'(rule_addr)]++;
             if (mem.is_error(rule_addr[ADDR_W-1:LINE_OFFSET_W])) failed = 1;
             rules.push_back({mem.read_byte(rule_addr + 1), mem.read_byte(rule_addr)});
           end
@@ -597,6 +622,132 @@ package txd_ref_pkg;
     function int flow_group_count(flow_id_t flow_id);
       if (!contexts.exists(flow_id) || !contexts[flow_id].valid) return 0;
       return contexts[flow_id].group_count;
+    endfunction
+  endclass
+
+  // Word of a table RAM in the layout of PAR_CAPTURE and PAR_INJECT
+  localparam int PAR_L2_SET_W = $clog2(L2_SETS);
+
+  function automatic par_word_t par_word(par_kind_e kind, int unsigned unit, int unsigned lane,
+                                         longint unsigned index);
+    par_word_t word;
+    word.kind = kind;
+    word.unit = PAR_UNIT_W'(unit);
+    word.lane = PAR_LANE_W'(lane);
+    word.index = PAR_INDEX_W'(index);
+    return word;
+  endfunction
+
+  function automatic par_word_t par_l1_word(addr_t entry, int unsigned way);
+    line_addr_t line = entry[ADDR_W-1:LINE_OFFSET_W];
+    return par_word(PAR_L1_DATA, 0, 0, (longint'(line_hash(line)) << 8) | (longint'(line[2:0]) << 5) |
+                    (longint'(way) << 4) | longint'(entry[5:2]));
+  endfunction
+
+  function automatic par_word_t par_hot_word(bit slot, group_t group, bit row, class_t cls, class_t key);
+    return par_word(PAR_HOT_ROW, 0, 0, (longint'(cls ^ key) << 6) | (longint'(slot) << 5) |
+                    (longint'(group) << 1) | longint'(row));
+  endfunction
+
+  function automatic par_word_t par_class_word(int unsigned lane, bit slot, group_t group, logic [7:0] value);
+    return par_word(PAR_CLASS, 0, lane, (longint'(slot) << 12) | (longint'(group) << 8) | longint'(value));
+  endfunction
+
+  function automatic longint unsigned par_l2_set(line_addr_t line);
+    return longint'(line >> 3) & ((longint'(1) << PAR_L2_SET_W) - 1);
+  endfunction
+
+  function automatic par_word_t par_l2_tag_word(line_addr_t line, int unsigned way);
+    return par_word(PAR_L2_TAG, l2_bank_of(line), 0, (par_l2_set(line) << 2) | longint'(way));
+  endfunction
+
+  function automatic par_word_t par_l2_data_word(addr_t entry, int unsigned way);
+    line_addr_t line = entry[ADDR_W-1:LINE_OFFSET_W];
+    return par_word(PAR_L2_DATA, l2_bank_of(line), 0, (par_l2_set(line) << 6) | (longint'(way) << 4) |
+                    longint'(entry[5:2]));
+  endfunction
+
+  function automatic string par_word_text(par_word_t word);
+    return $sformatf("kind %0d unit %0d lane %0d index 0x%04h", word.kind, word.unit, word.lane, word.index);
+  endfunction
+
+  // Parity registers as the interface document gives them. Which read fails first, and how
+  // often a word fails before it is rewritten, depend on timing, so the counters are bounds.
+  class txd_par_model;
+    bit inject_armed;
+    bit inject_done;
+    par_word_t inject;
+    bit capture_valid;
+    par_word_t capture;
+    bit capture_lane_free;
+    bit irq_cause;
+    int unsigned count_min[PAR_KINDS][2];
+    int unsigned count_max[PAR_KINDS][2];
+
+    function new();
+      inject_armed = 0;
+      inject_done = 0;
+      inject = '0;
+      capture_valid = 0;
+      capture = '0;
+      capture_lane_free = 0;
+      irq_cause = 0;
+      foreach (count_min[k, u]) begin
+        count_min[k][u] = 0;
+        count_max[k][u] = 0;
+      end
+    endfunction
+
+    function logic [31:0] inject_value();
+      return (32'(inject_armed) << PAR_INJECT_ARMED) | (32'(inject_done) << PAR_INJECT_DONE) | 32'(inject);
+    endfunction
+
+    function logic [31:0] capture_value();
+      return (32'(capture_valid) << PAR_CAPTURE_VALID) | (capture_valid ? 32'(capture) : 32'h0);
+    endfunction
+
+    // Register write; returns 0 where the block answers SLVERR
+    function bit reg_write(reg_addr_t addr, word_t data);
+      case (addr)
+        REG_PAR_INJECT: begin
+          if (data[PAR_INJECT_ARMED] && (inject_armed || data[PAR_KIND_LSB+:3] >= 3'(PAR_KINDS))) return 0;
+          inject_armed = data[PAR_INJECT_ARMED];
+          inject_done = 0;
+          inject = par_word_t'(data[PAR_WORD_BITS-1:0]);
+          return 1;
+        end
+        REG_PAR_CAPTURE: begin
+          if (data[PAR_CAPTURE_VALID]) begin
+            capture_valid = 0;
+            capture = '0;
+          end
+          return 1;
+        end
+        REG_INT_STATUS: begin
+          if (data[INT_PARITY]) irq_cause = 0;
+          return 1;
+        end
+        default: return 0;
+      endcase
+    endfunction
+
+    // The armed word was written
+    function void injected();
+      inject_armed = 0;
+      inject_done = 1;
+    endfunction
+
+    // A read of this word fails: count it within the bounds, capture it if nothing is held
+    function void read_fails(par_word_t word, bit uncorrected, int unsigned min, int unsigned max,
+                             bit lane_free = 0);
+      count_min[word.kind][uncorrected] += min;
+      count_max[word.kind][uncorrected] += max;
+      if (min > 0) irq_cause = 1;
+      if (min > 0 && !capture_valid) begin
+        capture_valid = 1;
+        capture = word;
+        capture_lane_free = lane_free;
+      end
     endfunction
   endclass
 

@@ -27,6 +27,7 @@ class txd_scoreboard;
   longint unsigned ctx_base;
   bit wb_err_flows[int unsigned];
   longint unsigned write_error_verdicts;
+  longint unsigned err_any_seen;
 
   longint unsigned segments_in;
   longint unsigned events_expected;
@@ -192,7 +193,10 @@ class txd_scoreboard;
     out_tuser_t expected;
     int unsigned flow = user.flow_id;
     expected = packet.user;
-    if (packet.err_any) expected.err = user.err;
+    if (packet.err_any) begin
+      expected.err = user.err;
+      if (user.err) err_any_seen++;
+    end
     if (wb_err_flows.exists(flow)) apply_write_error(flow, packet, expected, user);
     if (user !== expected) begin
       tb_error($sformatf("flow %0d segment %0d (%s): %s %s, expected %s", flow, packet.seq,

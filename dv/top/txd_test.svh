@@ -88,6 +88,9 @@ class txd_test;
       "counters_hot", "counters_stall": txd_test_counters::run_test(env, name);
       "starve", "starve_reset", "starve_oldest", "starve_scarce": txd_test_progress::run_test(env, name);
       "pages_unscanned", "pages_thread_err": txd_test_pages::run_test(env, name);
+      "par_l1", "par_l2_tag", "par_l2_data", "par_hot", "par_class", "par_class_again", "par_class_commit",
+          "par_flight", "par_retire", "par_regs":
+      txd_test_parity::run_test(env, name);
       "ring_regs", "ring_wrap", "sq_full", "cq_full", "doorbell_race", "slow_host", "unaligned",
           "zero_len_desc", "oversize_desc", "desc_err", "payload_err", "record_err", "ring_irq":
       txd_test_ring::run_test(env, name);
