@@ -423,6 +423,40 @@ These tests run on both tops. ``top_hot_load_rewrite`` runs on the inline top on
    * - ``top_zero_len_commit``, ``la_zero_len_commit``
      - A zero-length segment with flow_end, for the last flow bound to slot 0, meets the COMMIT of slot 1. On the inline top the COMMIT is written while the packet is offered, and on the lookaside top the doorbell of its descriptor and the COMMIT are written back to back. Slot 1 becomes active, slot 0 retires, and new flows scan on slot 1
 
+Table memory parity tests
+-------------------------
+
+These tests run on both tops, as ``top_par_*`` and ``la_par_*``, on the ``multi`` case with traffic made by the test itself: new flows of 64 to 700 random bytes with a few rule strings planted. Each test injects an error through PAR_INJECT into one word and names that word from what the reference model knows before the traffic is sent. A second copy of the model walks the planned traffic and records every class entry, hot-row word, L1 entry and match-record read that the steps and accepts make. The test then takes the most-read word of the kind it aims at, or the class entry of a byte that every segment contains. An L1 or L2 word is taken only on a line that no other line of the test shares a set with (in its L1 bank, or in its L2 bank), because the first fill into an empty set is in way 0 and the word's index is then known.
+
+A corrected error changes no result, so every test checks each packet, event and verdict against the model without errors, and the exact counters of ``check_counters``, useful steps among them. The parity model (``txd_par_model`` in ``dv/top/txd_ref_pkg.sv``) keeps PAR_INJECT, PAR_CAPTURE and the parity interrupt cause, and a lower and an upper bound for each of the ten parity counters. A word that is read by several steps in flight can fail more than once before it is rewritten or its row is marked invalid, and the interface leaves that number to timing, so a corrected count must lie between 1 and a bound taken from the model's reads of the word. Every other count must be exactly as given. PAR_CAPTURE must hold the injected word, with its lane masked for the L1 and hot-row kinds, whose lane is the lowest that read the word. INT_STATUS.parity must be set, and ``o_irq`` must equal the OR of INT_STATUS and INT_ENABLE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``top_par_l1``, ``la_par_l1``
+     - The most-read L1 entry of the traffic, armed after the COMMIT, takes the injection at the line's first fill. Its later reads are converted to misses
+   * - ``top_par_l2_tag``, ``la_par_l2_tag``, ``top_par_l2_data``, ``la_par_l2_data``
+     - The tag of way 0, or the most-read entry, of the match-record line that the accepts read most, armed before the line is installed. Later lookups of the line find the error
+   * - ``top_par_hot``, ``la_par_hot``
+     - The most-read hot-row word, armed before the COMMIT that writes it. A second pass over new flows must then count every hot-row hit that the model gives and no further error, which shows that the row was reloaded
+   * - ``top_par_class``, ``la_par_class``
+     - The lane 0 class entry of a byte planted in every segment, armed before the COMMIT. A second pass with the same byte finds no further error
+   * - ``top_par_class_again``, ``la_par_class_again``
+     - The class entry is armed again after the COMMIT, so the reload's write takes the second injection. Single-segment flows ending with the byte are sent one at a time, with no accept on their last step. The segment whose group 0 thread is the first in lane 0 must end with err and one table error, and PCNT[2] must read 1 corrected and 1 uncorrected after it, and 0 and 0 after every segment before it
+   * - ``top_par_class_commit``, ``la_par_class_commit``
+     - An error in a slot 0 class field, then the COMMIT of slot 1, which writes the slot 1 fields of the same rows. The flows opened on slot 0 before it avoid the byte, and their closing segments must still find the error. Slot 0 then retires
+   * - ``top_par_flight``, ``la_par_flight``
+     - The slot 0 class error is found while the COMMIT of slot 1 runs, so its reload waits behind the COMMIT. A slot 1 hot-row word is armed just after the COMMIT is written and must be written with the error by that COMMIT's hot-row load, and new flows on slot 1 find it
+   * - ``top_par_retire``, ``la_par_retire``
+     - A slot 0 start-row word fails in the last segments of the retiring slot 0, and the slot must still become FREE with no reload left. An L2 tag word of a slot 0 class-map line is armed before the sweep, which must take the injection, and the next COMMIT of slot 0 finds the error. New flows on the slot loaded again must count every hot-row hit
+   * - ``top_par_regs``, ``la_par_regs``
+     - Reset values, refused accesses to PCNT, every field of PAR_INJECT, a second arm and a kind above 4 refused with reg_err, cancelling, and an injection into a cluster that the build lacks, which stays armed while cluster 0 fills the same L1 word. Then a class error with the parity interrupt masked and enabled, a clearing write with valid clear that changes nothing, and after clearing an L1 error captured ahead of a later class error, which is only counted
+
+Several errors in one cycle are not produced at the top level, where one cluster reports, so the capture order within a cycle is left to the control unit's own testbench.
+
 Target tests
 ------------
 
