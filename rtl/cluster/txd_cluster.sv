@@ -220,6 +220,7 @@ module txd_cluster
   logic                         hot_injected;
   logic      [  NUM_GROUPS-1:0] class_flip        [ NUM_LANES];
   logic                         class_flip_any;
+  logic      [   NUM_LANES-1:0] class_take;
   logic      [   NUM_LANES-1:0] issue_cls_hold;
   logic      [   NUM_LANES-1:0] issue_cls_fail;
   logic      [   NUM_LANES-1:0] class_err;
@@ -317,7 +318,7 @@ module txd_cluster
         .i_create_valid     (create_fire[l]),
         .i_create_entry     (free_entry[l]),
         .i_create           (i_create),
-        .i_class_wr_valid   (i_class_wr_valid),
+        .i_class_wr_valid   (i_class_wr_valid && class_take[l]),
         .i_class_wr         (i_class_wr),
         .i_class_flip       (class_flip[l]),
         .o_class_err        (class_err[l]),
@@ -702,11 +703,20 @@ module txd_cluster
   assign l1_inject = inject_here && (i_par_inject.word.kind == PAR_L1_DATA);
   assign hot_inject = inject_here && (i_par_inject.word.kind == PAR_HOT_ROW);
 
+  // Take a class reload in the lane and cluster it names alone
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      class_take[l] = !i_class_wr.reload
+          || (i_class_wr.cluster == cluster_t'(CLUSTER_ID) && i_class_wr.lane == lane_t'(l));
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       class_flip[l] = '0;
       if (inject_here && i_par_inject.word.kind == PAR_CLASS
-          && i_par_inject.word.lane == PAR_LANE_W'(l) && i_class_wr_valid
+          && i_par_inject.word.lane == PAR_LANE_W'(l) && i_class_wr_valid && class_take[l]
+          && !i_class_wr.err
           && {i_class_wr.slot, i_class_wr.row} == {i_par_inject.word.index[GROUP_W+8], i_par_inject.word.index[7:0]}) begin
         class_flip[l][i_par_inject.word.index[8+:GROUP_W]] = 1'b1;
       end

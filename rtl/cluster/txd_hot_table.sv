@@ -38,7 +38,10 @@ module txd_hot_table
   word_t                     bank_word     [HOT_BANKS];
 
   logic                      wr_valid_r;
+  // The reload's target is decoded before the register
+  /* verilator lint_off UNUSEDSIGNAL */
   hot_wr_t                   wr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Parity check and row marks
   logic      [HOT_BANKS-1:0] bank_par;
@@ -73,7 +76,7 @@ module txd_hot_table
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
     end else begin
-      wr_valid_r <= i_wr_valid;
+      wr_valid_r <= i_wr_valid && (!i_wr.reload || i_wr.cluster == cluster_t'(CLUSTER_ID));
     end
   end
 
@@ -176,7 +179,8 @@ module txd_hot_table
         if (row_err[r] && !invalid_r[r]) begin
           invalid_r[r] <= 1'b1;
           reload_r[r]  <= 1'b1;
-        end else if (invalid_r[r] && row_written[r] && bank_wr_en[fail_bank_r[r]]) begin
+        end else if (invalid_r[r] && row_written[r]
+                     && (wr_r.row_done || bank_wr_en[fail_bank_r[r]])) begin
           invalid_r[r] <= 1'b0;
           reload_r[r]  <= 1'b0;
         end

@@ -15,7 +15,11 @@ module txd_opcoll
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic                  i_class_wr_valid,
+    // A row write carries every field, so the reload's field mask and its
+    // target, which the cluster has decoded, are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
     input class_wr_t             i_class_wr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_GROUPS-1:0] i_class_flip,
 
     output logic                       o_class_err,
@@ -304,7 +308,7 @@ module txd_opcoll
   // is read in S0 and the group's column is selected in the address stage.
   for (genvar v = 0; v < NUM_VSLOTS; v++) begin : g_class
     assign class_re[v] = s0_issue && (s0_thread.slot == 1'(v));
-    assign class_we[v] = i_class_wr_valid && (i_class_wr.slot == 1'(v));
+    assign class_we[v] = i_class_wr_valid && !i_class_wr.err && (i_class_wr.slot == 1'(v));
 
     txd_ram_1r1w #(
         .WIDTH(CLASS_ROW_W + NUM_GROUPS),

@@ -193,6 +193,14 @@ module tb_cluster;
       .i_start          (commit_start),
       .i_slot           (commit_slot),
       .i_group_desc     (group_desc),
+      .i_reload_valid   (1'b0),
+      .i_reload         ('0),
+      .o_reload_pop     (),
+      .i_slot_state     ('{default: SLOT_ACTIVE}),
+      .i_sweeping       (1'b0),
+      .i_sweep_slot     (1'b0),
+      .o_reload_busy    (),
+      .o_reload_slot    (),
       .o_busy           (commit_busy),
       .o_done           (commit_done),
       .o_fail           (commit_fail),
@@ -2515,8 +2523,13 @@ module tb_cluster;
         r = reload_queue[0];
         if (r.is_class) begin
           class_wr_t c;
+          c = '0;
           c.slot = r.slot;
           c.row = r.byte_value;
+          c.reload = 1'b1;
+          c.cluster = r.cluster;
+          c.lane = r.lane;
+          c.group_en[r.group] = 1'b1;
           for (int g = 0; g < NUM_GROUPS; g++) begin
             c.classes[g*CLASS_W+:CLASS_W] = class_t'(class_of(int'(r.slot), g, int'(r.byte_value)));
           end
@@ -2534,6 +2547,9 @@ module tb_cluster;
           g = int'(r.group);
           st = (r.row == 0) ? start_state[s][g] : hot_state[s][g];
           a = table_base(s, g) | (addr_t'(st) << (row_shift[s][g] + 2)) | (addr_t'(reload_part) << 6);
+          h = '0;
+          h.reload = 1'b1;
+          h.cluster = r.cluster;
           h.slot = r.slot;
           h.group = r.group;
           h.row = r.row;
@@ -2544,7 +2560,9 @@ module tb_cluster;
           tb_hot_wr <= h;
           tb_hot_wr_valid <= 1'b1;
           reload_part++;
-          if (reload_part * LINE_WORDS >= (1 << row_shift[s][g])) begin
+          h.row_done = reload_part * LINE_WORDS >= (1 << row_shift[s][g]);
+          tb_hot_wr <= h;
+          if (h.row_done) begin
             reload_part = 0;
             void'(reload_queue.pop_front());
             void'(reload_due.pop_front());
