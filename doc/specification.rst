@@ -237,9 +237,9 @@ A conversion is allocated in S4, while tag misses allocate in S3 and park in S4.
 
 Each lane tracks one class field that failed, with a flag that is set when the field is written. While the flag is clear, the lane asks for the field's reload once and releases no held thread, so a thread held because all MSHRs were busy also waits in that lane until the write. A field that fails while the flag is set is the table error. A read of the field that passes clears the tracking, and a failure of another field while the flag is set moves the tracking to that field. A failure of another field while the flag is still clear holds its thread without a request, and that field is tracked when the thread fails again after the release.
 
-A hot-row mark asks for the row's reload once. The cluster sends the requests to the commit sequencer one at a time, the hot rows first (lowest row address) and then the class fields (lowest lane). The reloads come back through the normal class-map and hot-row load paths.
+A hot-row mark asks for the row's reload once. The cluster sends the requests to the commit sequencer one at a time, the hot rows first (lowest row address) and then the class fields (lowest lane). The reloads come back through the normal class-map and hot-row load paths, and only the cluster and lane that a reload names take it. The last write of a hot-row reload clears the row's mark, and so does any earlier write of the part that holds the failed word. A class reload whose line read failed writes nothing but still releases the waiting threads. Their next read of the field fails with the flag set, so they end as table errors and count as uncorrected.
 
-An armed injection of a kind and of this cluster stores wrong parity in the next write of the named entry: a fill of the named L1 way, a hot-row line write that covers the named bank and row, or a class write of the named row in the named lane. The cluster pulses ``o_par_injected`` in the next cycle and injects nothing more until the armed bit has dropped.
+An armed injection of a kind and of this cluster stores wrong parity in the next write of the named entry: a fill of the named L1 way, a hot-row line write that covers the named bank and row, or a class write of the named row in the named lane. The cluster pulses ``o_par_injected`` in the cycle of that write and injects nothing more until the armed bit has dropped.
 
 The parity ports of ``txd_cluster`` are:
 
@@ -254,7 +254,7 @@ The parity ports of ``txd_cluster`` are:
      - The control unit's injection register. Kind, unit and index must match, and for the class kind the lane too
    * - ``o_par_injected``
      - out
-     - High for one cycle after the write that stored wrong parity
+     - High for one cycle, in the cycle of the write that stored wrong parity
    * - ``o_par_l1_report``, ``o_par_hot_report``, ``o_par_class_report``
      - out
      - Per cycle, registered: the number of failing reads (one per bank read for the L1 and the hot-row table, one per lane for the class RAMs) and the first error by lane, then index. Class fields that fail again after their reload count as uncorrected, all others as corrected

@@ -729,10 +729,8 @@ module txd_cluster
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      inject_done_r  <= 1'b0;
-      o_par_injected <= 1'b0;
+      inject_done_r <= 1'b0;
     end else begin
-      o_par_injected <= l1_injected || hot_injected || class_flip_any;
       if (!i_par_inject.armed) begin
         inject_done_r <= 1'b0;
       end else if (l1_injected || hot_injected || class_flip_any) begin
@@ -740,6 +738,8 @@ module txd_cluster
       end
     end
   end
+
+  assign o_par_injected = l1_injected || hot_injected || class_flip_any;
 
   // Report the class checks, one per lane
   always_comb begin
