@@ -208,3 +208,43 @@ Per-bank credits on the L2 request ports, the L2 replay queue, thread steering a
      - high
      - An MSHR stops matching in the cycle its line or error arrives, before its waiter list is read. The L2 bank with its replay queue is proved at a small size to lose and duplicate no request.
      - The L2 bank proof in ``make formal-ci``; ``l2_replay_error`` (an error on a line with replayed and merged waiters, every waiter gets the error and the line is read again) and ``l2_fill_race``
+
+Review of the table memory parity amendment
+-------------------------------------------
+
+Parity on the table memories was reviewed before it was built, against the step loop, the MSHRs, the L2 bank, COMMIT and retirement. The review numbered its findings DR-25 to DR-29, which this document already uses, so they are listed here as DR-28 to DR-32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-28
+     - An L2 data error leaves the bad way valid. Line X hits way 2 with a bad bit, the hit becomes a miss and the install picks way 1, so X is valid in two ways. A one-hot way encoder then reads way 3 and returns another line's entries with no error, or way 2 keeps being hit and the soft error becomes permanent. A replayed head can also lose its free MSHR to a new miss while it is converted.
+     - high
+     - On an L2 data error the way's valid bit is cleared at once and the request re-enters the lookup as a replay entry, so it misses, merges, allocates or waits at the usual stage. The tag parity check finishes beside the tag compare.
+     - ``l2_par_data_merge`` and ``l2_par_data_full`` (a data error on a line with merged waiters and with every MSHR busy, one valid way per line afterwards), ``l2_par_tag``, ``l2_par_stuck``, ``l2_par_fill_race``; the L2 bank proof ``formal/txd_l2_bank.sby`` with conversions, to depth 24 in ``make formal-ci``; ``top_par_l2_tag`` and ``top_par_l2_data``
+   * - DR-29
+     - An L1 conversion meets a tag miss in one lane. W1 reads a bad word of X at cycle t, W2 reads it again at t+1 while X is still valid, and at t+3 W2's conversion and W3's tag miss of X on the same lane reach the MSHRs together, so one waiter is dropped and its segment never finishes.
+     - high
+     - Every L1 miss, tag miss or conversion, enters the MSHRs at one stage, the first at which the parity result is known, so a lane presents at most one miss a cycle.
+     - The MSHR proof ``formal/txd_mshr.sby`` with conversions (one word failing for two lanes, a conversion followed by a join and by a second conversion); ``cluster_l1_parity`` and ``cluster_l1_parity_bcast`` (an injected word that batches of warps read back to back); ``top_par_l1``
+   * - DR-30
+     - Class RAM and hot-row errors last for the life of the slot. A flipped class of byte 0x20 in one lane sends most HTTP segments on that lane to the table-error path, and the next COMMIT does not help, because it loads the free slot, not the one in use. A bad start-state row falls back to the L1 and throughput drops.
+     - high
+     - The commit sequencer reloads the failing class entry or hot row from the slot's tables after any COMMIT in progress. Until then a class error holds the thread out of the ready FIFO and a hot row stays invalid. Only an entry that fails again after its reload takes the table-error path. A slot does not read as FREE while a reload for it is pending.
+     - ``top_par_class``, ``top_par_hot`` (an error under traffic, results against the reference model, no further error after the reload), ``top_par_class_again`` (the reload's write takes a second injection, and the step takes the table-error path), ``top_par_flight``, ``top_par_retire``; ``cluster_table_parity``; ``ctrl_par_reload`` (reload writes against the memory image, their order against a COMMIT and a retirement, and the drops)
+   * - DR-31
+     - Parity recomputed over read-back data hides an error. A class RAM row holds both slots' fields, and a COMMIT of slot B writes A's half back as read with fresh parity, so an A field that had flipped now passes its check and steps go wrong silently.
+     - high
+     - One parity bit per 6-bit class field and per way's tag entry, generated from that field's write data and written only under its write enable. No write to a covered RAM recomputes parity over data that it read back.
+     - ``top_par_class_commit``: an error in a slot 0 class field, then a COMMIT of slot 1, after which the error is still found
+   * - DR-32
+     - Injection, capture and counting cannot be predicted. "The next word written to a kind" names no single word when two clusters fill in one cycle or a COMMIT writes every class RAM, two clusters' errors in one cycle have no order, and a bad word broadcast to 20 lanes counts as 1 or 20.
+     - medium
+     - PAR_INJECT names kind, unit, lane and index, armed from the cycle after the register write. Errors of one cycle are captured in the order kind, unit, lane and index, and a counter counts one per failing RAM read.
+     - ``ctrl_par_inject`` and ``ctrl_par_log`` (capture order over random reports of all units in one cycle, counters, write-one-to-clear, the masked interrupt), ``top_par_regs``, ``top_regs_access``

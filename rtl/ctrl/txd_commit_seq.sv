@@ -2,7 +2,6 @@
 
 module txd_commit_seq
   import txd_pkg::*;
-  import txd_regs_pkg::*;
 #(
     parameter int DRAIN_CYCLES = 8
 ) (
@@ -21,9 +20,7 @@ module txd_commit_seq
     input  logic        i_reload_valid,
     input  par_reload_t i_reload,
     output logic        o_reload_pop,
-    input  slot_state_e i_slot_state [NUM_VSLOTS],
-    input  logic        i_sweeping,
-    input  logic        i_sweep_slot,
+    input  logic        [NUM_VSLOTS-1:0] i_reload_slot_ok,
     output logic        o_reload_busy,
     output logic        o_reload_slot,
 
@@ -390,8 +387,7 @@ module txd_commit_seq
   // A request of a slot that is no longer in use, or whose retirement has
   // begun, is popped and dropped.
   assign reload_begin = state_r == SEQ_IDLE && !commit_begin && i_reload_valid;
-  assign reload_keep = i_slot_state[i_reload.slot] == SLOT_ACTIVE ||
-      (i_slot_state[i_reload.slot] == SLOT_RETIRING && !(i_sweeping && i_sweep_slot == i_reload.slot));
+  assign reload_keep = i_reload_slot_ok[i_reload.slot];
   assign o_reload_pop = reload_begin;
 
   // A hot row of 2^row_shift entries spans one line up to 16 entries

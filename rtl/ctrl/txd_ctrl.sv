@@ -189,6 +189,7 @@ module txd_ctrl
   logic                            reload_pop;
   logic        [   NUM_VSLOTS-1:0] reload_queued;
   logic        [   NUM_VSLOTS-1:0] reload_pending;
+  logic        [   NUM_VSLOTS-1:0] reload_slot_ok;
   logic                            reload_busy;
   logic                            reload_slot;
   logic                            sweeping;
@@ -337,9 +338,7 @@ module txd_ctrl
       .i_reload_valid   (reload_head_valid),
       .i_reload         (reload_head),
       .o_reload_pop     (reload_pop),
-      .i_slot_state     (slot_state),
-      .i_sweeping       (sweeping),
-      .i_sweep_slot     (sweep_slot),
+      .i_reload_slot_ok (reload_slot_ok),
       .o_reload_busy    (reload_busy),
       .o_reload_slot    (reload_slot),
       .o_ctx_clear_start(o_ctx_clear_start),
@@ -414,9 +413,12 @@ module txd_ctrl
       .o_queued    (reload_queued)
   );
 
+  // A reload runs only for a slot in use whose retirement has not begun
   always_comb begin
     for (int s = 0; s < NUM_VSLOTS; s++) begin
       reload_pending[s] = reload_queued[s] || (reload_busy && reload_slot == 1'(s));
+      reload_slot_ok[s] = slot_state[s] == SLOT_ACTIVE ||
+          (slot_state[s] == SLOT_RETIRING && !(sweeping && sweep_slot == 1'(s)));
     end
   end
 

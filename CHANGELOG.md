@@ -1,5 +1,12 @@
 # Change log
 
+## 1.1 (Unreleased)
+
+- Even parity on every on-chip RAM that holds a copy of the rule tables: the L1 data RAMs, the hot-row table, the class RAMs and the L2 tag and data RAMs. An error is corrected by reading the tables again, through an L1 miss, an L2 replay or a reload of the hot row or class entry by the commit sequencer. A class entry that fails again after its reload is handled as a table error.
+- New registers: PAR_CAPTURE and PAR_INJECT at 0x0050 and 0x0054, the parity counters PCNT at 0x0300, STATUS.reload_busy (bit 11) and the parity interrupt (INT_STATUS and INT_ENABLE bit 12). The C header `sw/txd_regs.h` has the new names.
+- A RETIRING slot now also waits for its parity reloads before it becomes FREE.
+- The control unit testbench `tb_ctrl`, and parity tests in the cluster, L2 and top-level benches.
+
 ## 1.0 (2026-12-22)
 
 First release of the scan engine.
