@@ -780,7 +780,7 @@ To inject an error, write PAR_INJECT with the word and armed set. From the cycle
    * - L2 data
      - The install of a line into the way
 
-A write that sets armed while armed reads 1 is refused, and so is a write that sets armed with a kind above 4. A write with armed clear is always accepted and cancels an armed injection. An injection whose unit the build does not have never takes place and stays armed until you cancel it.
+While armed reads 1, only a write that clears armed is accepted, and it cancels the injection. A write whose strobes leave out byte 3 keeps armed as it was, so it is refused while armed. A write that arms an injection with a kind above 4 is refused too. An injection whose unit the build does not have never takes place and stays armed until you cancel it.
 
 .. list-table:: Parity counters
    :header-rows: 1
@@ -870,7 +870,7 @@ Requests that meet
      - Retirement writes neither the class RAMs nor the hot-row table, so the injection stays armed until the next COMMIT of that slot writes the word
    * - PAR_INJECT armed on an L2 tag word while a slot retires
      - The sweep's write takes the injection if it invalidates that way, and otherwise the next install into the way does
-   * - PAR_INJECT written with armed set while armed
+   * - PAR_INJECT written while armed, leaving armed set
      - Refused with SLVERR and reg_err. The armed injection stays as it was
    * - PAR_INJECT written with armed clear in the cycle the armed word is written
      - The injection takes place, armed reads 0 and done reads 1
