@@ -503,7 +503,7 @@ Every L1 miss, whether a tag miss or a parity conversion, enters the MSHRs at on
 Reloads
 ~~~~~~~
 
-A cluster sends a reload request (``par_reload_t``: hot row or class entry, slot, group, row, cluster, lane and byte) to the commit sequencer, which holds the requests of all clusters in one queue. The sequencer runs one reload at a time, and only while no COMMIT is running or waiting. A hot-row reload reads the lines of the row (one, two or four, as a COMMIT does) through the L2 and writes them into the table of the cluster that asked. Its last write clears the row's invalid mark. A class reload reads the line that holds the byte from the class map of every group of the slot, as a COMMIT does, and writes the byte's row into the class RAM of the one lane that asked, which releases the threads waiting on the entry. Each field of the row gets its parity from the data just read. A COMMIT written while a reload runs is accepted at once and starts when the reload has finished.
+A cluster sends a reload request (``par_reload_t``: hot row or class entry, slot, group, row, cluster, lane and byte) to the commit sequencer, which holds the requests of all clusters in one queue. The sequencer runs one reload at a time, and only while no COMMIT is running or waiting. A hot-row reload reads the lines of the row (one, two or four, as a COMMIT does) through the L2 and writes them into the table of the cluster that asked. The cluster clears the row's invalid mark once the part that holds the failed word has been written again. A class reload reads the line that holds the byte from the class map of every group of the slot, as a COMMIT does, and writes the byte's row into the class RAM of the one lane that asked, which releases the threads waiting on the entry. Each field of the row gets its parity from the data just read. A COMMIT written while a reload runs is accepted at once and starts when the reload has finished.
 
 A read error on a line of a reload ends it. The threads waiting on a class entry then complete their step with a table read error, and a hot row stays invalid until the next COMMIT of its slot, while the L1 serves its steps.
 
@@ -514,7 +514,7 @@ Counting, capture and injection
 
 Each cluster reports its L1 data, hot-row and class errors, and each L2 bank its tag and data errors, once per cycle. A report (``par_report_t``) gives the number of failing reads that were corrected and that were not, and the first failing word by lane, then index. The control unit registers every report on arrival. The counters then add the reports of each kind through a registered adder tree. For the capture, a second register level picks the first reporting unit of each kind, and a third picks the lowest kind, so that PAR_CAPTURE takes the first error of a cycle in the order kind, unit, lane and index with no long path. The parity interrupt is set from the arrival registers.
 
-The control unit drives the armed PAR_INJECT word (``par_inject_t``) to every cluster and to the L2. The unit that writes the matching word stores its parity bit inverted and pulses its injected output in the cycle of the write, and the armed bit clears on the next clock edge. One word is written by at most one write in a cycle, so exactly one write takes each injection. You can therefore predict which read will fail and check your error handling against it. The registers, the word encoding and the outcomes of events that meet are given in the Texoma-DFA interface document under Table memory parity.
+The control unit drives the armed PAR_INJECT word (``par_inject_t``) to every cluster and to the L2. The unit that writes the matching word stores its parity bit inverted and pulses its injected output, and the armed bit clears on the next clock edge. A unit that pulses a cycle after its write injects nothing more until it sees armed low. One word is written by at most one write in a cycle, so exactly one write takes each injection. You can therefore predict which read will fail and check your error handling against it. The registers, the word encoding and the outcomes of events that meet are given in the Texoma-DFA interface document under Table memory parity.
 
 Flow control
 ------------
