@@ -716,7 +716,7 @@ Index bits above the highest field are zero. *S* is the number of L2 set bits, C
 
 * L1 bank: bit *b* is the XOR of the line address bits *i* with *i* mod 6 = *b*. L1 set: line address bits [2:0].
 * L2 bank: bit *b* is the XOR of the line address bits *i* with *i* mod 3 = *b*. L2 set: line address bits [S+2:3].
-* Way: a fill takes the lowest invalid way of its set, so the first line filled into an empty set is in way 0.
+* Way: a fill takes the lowest invalid way of its set, so the first line filled into an empty set is in way 0. An L2 fill takes a way whose tag fails its parity check ahead of an invalid one.
 * Hot-row bank of class *c*: ``c ^ key``, where *key* is the row's field of HOT_KEY.
 
 Parity registers
@@ -776,7 +776,7 @@ To inject an error, write PAR_INJECT with the word and armed set. From the cycle
    * - Class
      - The COMMIT of the slot, in every lane, and a reload of the entry in its lane
    * - L2 tag
-     - The install of a line into the way, and the write that invalidates the way in the reset walk or in the sweep of a retiring slot
+     - The install of a line into the way, and the writes that invalidate the way: the reset walk, the sweep of a retiring slot and the clear after an L2 data error in the way
    * - L2 data
      - The install of a line into the way
 
