@@ -4,6 +4,7 @@ class txd_test_parity extends txd_test_plan;
 
   txd_par_model par;
   int unsigned next_flow = 3000;
+  int unsigned max_plants = 2;
   int unsigned open_flows[$];
   int unsigned flow_svc[int unsigned];
   string rule_texts[$] = '{"GET /abc.php", "passwd=", "password=", "cmd.exe", "Evil12", "root:x:0:0",
@@ -160,7 +161,7 @@ class txd_test_parity extends txd_test_plan;
       do value = $urandom_range(255); while (avoid[value]);
       seg.payload.push_back(byte'(value));
     end
-    repeat ($urandom_range(2)) begin
+    repeat ($urandom_range(max_plants)) begin
       string text = rule_texts[$urandom_range(rule_texts.size() - 1)];
       if (length > text.len() + 1 && text_avoids(text, avoid)) plant(seg, $urandom_range(length - text.len() - 1), text);
     end
@@ -346,11 +347,17 @@ class txd_test_parity extends txd_test_plan;
     int unsigned reads = 0;
     par_word_t word;
     no_bytes(none);
+
+    // Plant more rule strings, so that the match records are read often
+    max_plants = 6;
     new_flows(segs, 48, 3, 1'b1, -1, none);
     model = scratch();
     plan(model, segs);
     l2_lines(model, lines);
-    foreach (model.match_reads[entry]) add_line(line_reads, entry >> LINE_OFFSET_W);
+    foreach (model.match_reads[entry]) begin
+      longint line = entry >> LINE_OFFSET_W;
+      line_reads[line] = (line_reads.exists(line) ? line_reads[line] : 0) + model.match_reads[entry];
+    end
     foreach (model.match_reads[entry]) begin
       longint line = entry >> LINE_OFFSET_W;
       if (line_reads[line] > reads && l2_alone(lines, line)) begin
@@ -359,8 +366,8 @@ class txd_test_parity extends txd_test_plan;
         entry_pick = entry;
       end
     end
-    if (target < 0 || reads < 4) begin
-      tb_error($sformatf("no match-record line alone in its L2 set is read 4 times (best %0d)", reads));
+    if (target < 0 || reads < 8) begin
+      tb_error($sformatf("no match-record line alone in its L2 set is read 8 times (best %0d)", reads));
       return;
     end
     word = kind == PAR_L2_TAG ? par_l2_tag_word(line_addr_t'(target), 0) :
