@@ -228,7 +228,7 @@ The checks sit where the word is already read, so the loop stays six cycles (``c
      - The step is not committed. The bank converts the read into a miss in S4. A way that is still valid takes a new MSHR and is refetched in place, a way that an earlier conversion made pending is joined, and a conversion that gets no MSHR invalidates the way and loses, held as a miss that finds all MSHRs busy when none is free. The waiters wake with their word of the fill.
    * - Hot-row bank
      - S4, on the word the bank read
-     - The step loses as a bank loser does. The row is marked invalid in this cluster, and its steps use the L1 until every part of the row has been written again.
+     - The step loses as a bank loser does. The row is marked invalid in this cluster, and its steps use the L1 until the part of the row that holds the failed word has been written again.
    * - Class RAM
      - S1, on the group's field
      - The step loses and the thread is held out of the ready FIFO until the field is written again. A field that fails again after that write ends the thread as a table error.
@@ -503,7 +503,7 @@ Every L1 miss, whether a tag miss or a parity conversion, enters the MSHRs at on
 Reloads
 ~~~~~~~
 
-A cluster sends a reload request (``par_reload_t``: hot row or class entry, slot, group, row, cluster, lane and byte) to the commit sequencer, which holds the requests of all clusters in one queue. The sequencer runs one reload at a time, and only while no COMMIT is running or waiting. A hot-row reload reads the lines of the row (one, two or four, as a COMMIT does) through the L2 and writes them into the table of the cluster that asked. Its last write clears the row's invalid mark. A class reload reads the class-map line that holds the byte and writes the group's field of that byte into the class RAM of the one lane that asked, which releases the threads waiting on the entry. A COMMIT written while a reload runs is accepted at once and starts when the reload has finished.
+A cluster sends a reload request (``par_reload_t``: hot row or class entry, slot, group, row, cluster, lane and byte) to the commit sequencer, which holds the requests of all clusters in one queue. The sequencer runs one reload at a time, and only while no COMMIT is running or waiting. A hot-row reload reads the lines of the row (one, two or four, as a COMMIT does) through the L2 and writes them into the table of the cluster that asked. Its last write clears the row's invalid mark. A class reload reads the line that holds the byte from the class map of every group of the slot, as a COMMIT does, and writes the byte's row into the class RAM of the one lane that asked, which releases the threads waiting on the entry. Each field of the row gets its parity from the data just read. A COMMIT written while a reload runs is accepted at once and starts when the reload has finished.
 
 A read error on a line of a reload ends it. The threads waiting on a class entry then complete their step with a table read error, and a hot row stays invalid until the next COMMIT of its slot, while the L1 serves its steps.
 
