@@ -455,6 +455,8 @@ A corrected error changes no result, so every test checks each packet, event and
    * - ``top_par_regs``, ``la_par_regs``
      - Reset values, refused accesses to PCNT, every field of PAR_INJECT, a second arm and a kind above 4 refused with reg_err, cancelling, and an injection into a cluster that the build lacks, which stays armed while cluster 0 fills the same L1 word. Then a class error with the parity interrupt masked and enabled, a clearing write with valid clear that changes nothing, and after clearing an L1 error captured ahead of a later class error, which is only counted
 
+``top_par_flight`` fails when STATUS never shows reload_busy and commit_busy together while it polls the COMMIT of slot 1.
+
 Several errors in one cycle are not produced at the top level, where one cluster reports, so the capture order within a cycle is left to the control unit's own testbench.
 
 Target tests

@@ -605,6 +605,8 @@ class txd_test_parity extends txd_test_plan;
     longint best = -1;
     int unsigned reads = 0;
     logic [31:0] status;
+    logic [31:0] steps_before;
+    logic [31:0] steps_now;
     model = scratch();
     later = scratch();
     group = scanned_group(model);
@@ -615,6 +617,9 @@ class txd_test_parity extends txd_test_plan;
     new_flows(opening, 32, 1, 1'b0, -1, avoid);
     close_flows(closing, 2, value, none);
     new_flows(third, 24, 2, 1'b1, -1, none);
+
+    // The byte early in every closing segment, so that the error is found soon after the scan starts
+    foreach (closing[n]) closing[n].payload[$urandom_range(8)] = byte'(value);
     plan(model, opening);
     plan(model, closing);
 
@@ -640,8 +645,15 @@ class txd_test_parity extends txd_test_plan;
 
     // The open flows step the byte while slot 1 loads
     par.read_fails(class_word, 1'b0, 1, model.class_reads[model.class_read_key(1'b0, group, value)]);
+    env.read_counter(CNT_STEPS, steps_before);
     send_all(closing);
-    env.clocks(200);
+
+    // Commit once the closing segments scan, so that the reload is asked for while the COMMIT runs
+    steps_now = steps_before;
+    for (int poll = 0; poll < 2000 && steps_now == steps_before; poll++) begin
+      env.clocks(10);
+      env.read_counter(CNT_STEPS, steps_now);
+    end
     if (!env.ref_model.commit(1'b1)) tb_error("reference model refused COMMIT of slot 1");
     env.reg_write(REG_COMMIT, 32'h1);
     arm(hot_word, "a slot 1 hot-row word while its COMMIT runs");
@@ -656,6 +668,7 @@ class txd_test_parity extends txd_test_plan;
       return;
     end
     tb_note($sformatf("COMMIT of slot 1 done; a reload was queued beside it in %0d polls", reload_with_commit));
+    if (reload_with_commit == 0) tb_error("no reload was queued or running while the COMMIT of slot 1 ran");
     injected("the COMMIT of slot 1");
     env.wait_idle("slot 0 flows closed");
     env.check_counters();
