@@ -37,7 +37,7 @@ These are built and run in the tests listed under Results:
 - Two top levels around one shared core, `txd_core`. The inline top `txd_inline_top` takes packets on AXI4-Stream and releases each one after its scan with a verdict in TUSER and a stream of match events. The lookaside top `txd_lookaside_top` fetches descriptors from a submission ring, reads the payload by DMA on its own AXI4 master with up to 256 payload beats in flight, and writes event and segment records to a completion ring with a phase bit and a coalesced interrupt.
 - Ingress with 256-byte pages, a 4,096-entry pending-flow table that is the per-flow segment lock, and backpressure. Zero-length, malformed and oversize packets (and, in the lookaside variant, descriptors with a length or DMA error) are released in order with their flags. In the lookaside variant each page is freed as soon as every group's thread of its segment has moved past it, by a free cursor per segment, and the free page count reads in PAGES_FREE.
 - Flow context manager with an 8,192-entry context cache whose way state sits in RAMs, DRAM write-back, version binding and rebinding after a byte limit, and thread allocation by lane credits at more than one thread per cycle, each thread on the lane of its cluster with the most free entries. The first COMMIT after reset clears the DRAM context array.
-- Clusters with 32 thread entries per lane, whose windows, thread records and step fields sit in register-file macros, eight warp slots and a six-stage step loop through a 64-bank L1 with same-word broadcast and 32 MSHRs with lane-waiter merging. The scheduler packs warps: it issues the fullest ready slot within the oldest-first bound, folds thin slots into fuller ones, steers each lane's ready FIFO head into a join entry of the fullest open slot with that lane free, and switches a slot out at most 16 issues after it was formed. A miss that finds all 32 MSHRs busy waits out of the ready FIFO until one frees. Beside the L1, a hot-row table of 64 banks serves the steps from each group's start state and one named resting state, loaded by COMMIT.
+- Clusters with 32 thread entries per lane, whose windows, thread records and step fields sit in register-file macros, with each thread's next window prefetched into a second bank so that the thread steps on without leaving its slot, eight warp slots and a six-stage step loop through a 64-bank L1 with same-word broadcast and 32 MSHRs with lane-waiter merging. The scheduler packs warps: it issues the fullest ready slot within the oldest-first bound, folds thin slots into fuller ones, steers each lane's ready FIFO head into a join entry of the fullest open slot with that lane free, and switches a slot out at most 16 issues after it was formed. A miss that finds all 32 MSHRs busy waits out of the ready FIFO until one frees. Beside the L1, a hot-row table of 64 banks serves the steps from each group's start state and one named resting state, loaded by COMMIT.
 - An eight-bank L2 whose requesters hold credits for an input queue per bank, so a busy bank holds no request to another bank. Each bank looks up its tags every cycle while its 16 MSHRs are busy, merges requests from every requester, and parks misses that find no MSHR in a replay queue of 256 entries in RAM. The tag RAM holds the valid bits, and a slot's retirement sweep walks the sets with a guaranteed share of the port. An AXI4 master with a shared pool of 128 read tags.
 - A match unit that takes one accept record per cycle, merges the events of a flow's groups into nondecreasing end-offset order and emits a done token per segment, so segments are released in per-flow arrival order.
 - Control with the full register map, a commit sequencer that loads the byte-class maps and hot rows into every cluster, slot retirement, interrupts, and statistics counters of traffic, errors, misses, conflicts, hot-row hits and stalls by cause (input held, output held, no ready warp, MSHRs full, L2 MSHRs full, DRAM read tags exhausted), with the lane counters also per cluster. The C register header is `sw/txd_regs.h`.
@@ -126,8 +126,8 @@ Each figure was measured by the make target named beside it. The target traffic 
 |---|---|---|---|---|
 | Throughput, 32K-state groups, 200-cycle DRAM | 63.82 useful steps per cycle (102.1 Gb/s) | 62.5 steps per cycle | full size | `make test ONLY=top_throughput_full TEST_TIMEOUT=5400` |
 | Throughput on the lookaside top, 200-cycle host memory | 65.90 useful steps per cycle (105.4 Gb/s), 1,789 s of CPU | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=5400` |
-| Lane utilization, regex tables that fit in L1 | 69.3% of issue slots useful (88.74 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
-| The same with 8 groups mixed | 69.0% (88.31 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
+| Lane utilization, regex tables that fit in L1 | 69.8% of issue slots useful (89.38 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
+| The same with 8 groups mixed | 69.9% (89.48 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
 | Lane utilization on the lookaside top | 73.5% of issue slots useful (94.10 steps per cycle), and 73.5% with 8 groups mixed (94.14 steps per cycle, payload in at 49.9 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
 | Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 72 cycles (mean 5.7) over a 100,000-cycle window with 32.0 threads resident per lane, and 90 cycles (mean 5.3) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
 | The same on one cluster, 32 threads resident per lane | 137 cycles (mean 22.7), and 126 cycles (mean 27.6) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | 1 cluster, 512 pages | `make test ONLY="top_progress la_progress"` |
@@ -152,19 +152,19 @@ Each figure was measured by the make target named beside it. The target traffic 
 
 The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 48.0% stepped, 1.9% missed in the L1, 9.1% lost a bank, 9.1% empty beside a ready thread, 24.6% empty because the lane's thread is in another warp, 6.2% parked on a miss, 1.2% otherwise. A thread steps every 11.7 cycles, with 6.43 threads resident per lane (lane means from 5.83 to 7.07, standard deviation 0.54). The L2 takes 1.99 lookups per cycle, of which 93.8% hit, 0.2% merge into a pending read and 6.0% miss, and the DRAM reads 0.0019 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 48.7 cycles: 3.4 waiting for the L2 request, 40.3 in the L2 (5.8 to enter the bank, 17.9 in it, 16.6 back to the fill) and 5.0 from the fill to the wake. One answered by DRAM takes 248.1 cycles (2.9, 240.2 and 5.0). The L1 MSHRs are 28.9 of 32 open on average, 2.19 of them not yet sent. The payload buffer holds 87.9% of its pages in scan and 11.2% pending behind a segment of the same flow, and the input is held 47.9% of the cycles.
 
-In `top_utilization_full` the slots split into 69.3% stepped, 3.4% lost a bank, 4.3% empty beside a ready thread, 16.8% empty because the lane's thread is in another warp, 5.6% waiting for a window and 0.6% otherwise. A thread steps every 9.0 cycles with 6.39 threads resident per lane (6.08 to 6.72, standard deviation 0.23), 94.5% of the steps are served by the hot-row table, and the input is held 27.9% of the cycles because the payload buffer is full. In `top_utilization_mix_full` 68.7% of the slots stepped and 0.3% missed in the L1, 16.8% are empty because the lane's thread is in another warp, 5.0% beside a ready thread and 4.6% lost a bank, with 6.38 threads resident per lane (6.26 to 6.51) and the input held 28.5% of the cycles.
+In `top_utilization_full` the slots split into 69.8% stepped, 3.4% lost a bank, 3.9% empty beside a ready thread, 16.0% empty because the lane's thread is in another warp, 5.0% waiting for a window, 1.6% finished and not yet freed, and 0.3% with no warp issued. A thread steps every 8.8 cycles with 6.40 threads resident per lane (5.66 to 7.29, standard deviation 0.68), 94.5% of the steps are served by the hot-row table, and the input is held 27.3% of the cycles because the payload buffer is full. Of the window ends in the measuring window, 139,062 stepped on in the slot into a prefetched window, 17,491 found the next window landed after the step's issue and went back to the ready FIFO, and 396,003 waited for their window, 35.2 cycles on average. A thread's first window took 80.3 cycles on average. The window ports took 5.64 windows per cycle, and a window landed 4.4 cycles after its port took it, so the waits are spent before a port takes the request, while the other lanes of the port are served. At one window per 16 steps, 5.64 windows per cycle carry 90.2 steps per cycle, so the window fetch bandwidth of the payload buffer, and not the prefetch or the scheduler, now bounds the figure. In `top_utilization_mix_full` 69.6% of the slots stepped and 0.3% missed in the L1, 16.1% are empty because the lane's thread is in another warp, 4.9% lost a bank, 4.2% are empty beside a ready thread and 3.0% wait for a window, with 6.38 threads resident per lane (5.78 to 6.99), 5.65 windows fetched per cycle and the input held 27.5% of the cycles. Before the window prefetch, the same tests gave 69.3% and 69.0%, with 5.6% and 4.6% of the slots waiting for a window. The accounting counts a slot as waiting for a window only when every resident thread of its lane has stepped to the end of its window and waits, so a prefetch in flight for a thread that still steps is not counted.
 
 In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`) the payload buffer holds 76.8% of its pages in scan, 22.6% pending behind a segment of the same flow, 0.5% waiting for a thread and 0.1% being written, with 1.9 of its 2,048 pages free on average. That is 511.5 KiB of payload on average and 512 KiB at most. No page waits for its release once scanned, because the lookaside top frees each page as soon as every group's thread has moved past it. The page monitor counts each page from its pop off the free list, and in every cycle of the run it found the states adding up to the pages taken, none of them negative, and the pages taken and the ingress free count making up the buffer. The test's own figure of payload held in the block, 672.2 KiB on average, counts a segment's payload from its DMA read to the write of its segment record, and so includes payload whose pages have already been freed.
 
 The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,243,315, 346,382, 10,012, 1,439 and 30 times, and in that of `la_progress_full` 1,108,725, 171,033, 6,031, 481 and 15 times, with none longer. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
-`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 20 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 34 deliberate test bugs of the mutant table, 27 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), and 2 are waived with their reasons (M05, M33). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
+`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 20 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`); the rest of `make formal-ci` was not rerun since. The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 34 deliberate test bugs of the mutant table, 27 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), and 2 are waived with their reasons (M05, M33). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
-- Lane utilization is missed on the inline top: `top_utilization_full` gives 69.3% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.0%. With 6.4 threads resident per lane and the payload buffer full, 16.8% of the slots are empty because the lane's thread is in another warp and 5.6% wait for a window. The steering, hold and lane balance design and the credit-based L2 path raised the figure from 67.7% to 69.0% before the ready queues became first-in first-out.
+- Lane utilization is missed on the inline top: `top_utilization_full` gives 69.8% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.9%. The window prefetch raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports, and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. More window bandwidth (a port that is not blocked by a higher-ranked request that is itself not granted, or more ports) is the next step, and it lies in the payload buffer and the window fetch ports.
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.61 useful steps per cycle, 43.2% and 41.2% of the issue slots useful in the last run of `make test ONLY="top_throughput top_utilization top_utilization_mix"`).
 - Neither top meets the 2,500 ps clock in the layout estimate of `make synth`, on one-level wire paths into and out of the transition pipeline. Both tops were synthesized from the same RTL. The inline top misses by 64 ps on the hot-row arbiter's served lanes into the pipeline (`lane_served_r` to `i_hot_served`), by 19 ps on the MSHR wake register out of it (`wake_r` to `o_wake`) and by 14 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`). The lookaside top misses on the same three paths, by 26, 17 and 14 ps. An earlier synthesis of the inline top on the merged build, before the MSHR block took the L2's port-open flag into a flop of its own, missed by 92 ps on that flag (`init_done_r` to `i_l2_req_open`). The per-unit border report of the results files times every border bit over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -632 ps on the operand collector's border), and the layout estimate is the figure to meet. The routable register-file tiles that replaced `fakeregfile_128x64` raise the macro count of the inline top from 8,052 to 15,852 and its macro area from 1.71 to 2.21 mm2, and the L2 grows from 98,091 to 120,933 flops with its input and response queues (`syn/results_txd_*.txt` list each unit before and after). `make synth-unit-txd_cluster SYNTH_THREADS=2` synthesizes one cluster alone with its transition pipeline built apart, as the tops build it. Before the wake register moved into each lane's write-back it missed by 20.5 ps on the wake path (`wake_r` to `o_wake`). With each lane's wake register held only in its write-back and one error flop shared by all lanes, the cluster missed by 33.3 ps on that flop's wire to the lanes' wakes (`wake_err_r` to `o_wake_load_wake`). With a copy of the error flag in each lane's MSHR waiter list, the cluster has 240,774 flops, every wake path meets, and the layout estimate misses by 7.4 ps on the class from the operand collectors into the pipeline (`o_issue_cls` to `i_issue_cls`), by 5.0 ps on the collector's wake operands (`rdata_r` to `o_wake_last_byte`), by 2.9 ps on the hot-row valid flags out of the pipeline (`hot_r` to `o_hot_valid`) and by 1.6 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`). The hot-row paths into the pipeline (`lane_served_r` to `i_hot_served` and `hot_desc_r` to `i_hot_desc`) meet there, so they miss only at the scale of the whole top. Neither top has been synthesized since the wake register moved.
