@@ -147,6 +147,7 @@ pnr-units:
 PNR_BLOCKS_txd_cluster ?= txd_opcoll txd_xpipe
 PNR_BLOCKS_txd_l2 ?= txd_l2_bank
 PNR_ALL_BLOCKS = $(sort $(foreach u,$(PNR_UNITS),$(PNR_BLOCKS_$(u))))
+export LAYOUT_BLOCK_UNITS = $(PNR_ALL_BLOCKS)
 pnr_abstract = $(PNR)/$(1)/flow/results/asap7/$(1)/base/$(1).lef
 
 pnr-%:

@@ -37,6 +37,14 @@ export LAYOUT_BLOCKS
 export MACRO_PLACEMENT_TCL = $(LAYOUT_ROOT)/syn/layout_blocks.tcl
 export ADDITIONAL_LEFS += $(foreach b,$(LAYOUT_BLOCKS),$(call layout_block_results,$(b))/$(b).lef)
 export ADDITIONAL_GDS = $(foreach b,$(LAYOUT_BLOCKS),$(call layout_block_results,$(b))/6_final.gds)
+export PDN_TCL = $(LAYOUT_ROOT)/syn/layout_pdn.tcl
+export IO_PLACER_V = M5
+endif
+
+# A block leaves M7 to its parent, whose power straps cross it there
+ifneq ($(filter $(LAYOUT_UNIT),$(LAYOUT_BLOCK_UNITS)),)
+export MAX_ROUTING_LAYER = M6
+export IO_PLACER_V = M5
 endif
 
 # The whole top is lightened to fit the memory of one machine. LAYOUT_LIGHT=1
@@ -89,7 +97,7 @@ export PLACE_DENSITY ?= 0.55
 
 # Units have thousands of ports, so pins take every track of two layer pairs
 export IO_PLACER_H = M4 M6
-export IO_PLACER_V = M5 M7
+export IO_PLACER_V ?= M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Repair hold with a margin of 10 ps
