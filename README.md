@@ -122,7 +122,7 @@ The first try at the resizer was ended at 6.4 GB by the machine running out of m
 
 The match unit repairs setup with a margin of 50 ps (`LAYOUT_SETUP_MARGIN_txd_match`). Without it the routed unit missed by 13.7 ps at the slow corner, on the path from the L2 response (`i_l2_resp`) to the walk's address register (`u_walk.addr_r`), which carries some 20 hold buffers that the input's short hold side needs. The margin raises the repair target only, and the clock and port delays are unchanged.
 
-A unit too large for one layout is split along its own hierarchy. Its blocks are laid out first as units, `make pnr-abstract-UNIT` writes the abstract of each (a LEF view and a timing model per corner), and the parent is synthesized with its blocks as black boxes and places them as macros (`PNR_BLOCKS_UNIT`). The cluster places its eight operand collectors and its transition pipeline this way, and the L2 its eight banks. The blocks are placed unflipped by `syn/layout_blocks.tcl`, because the macro placer may flip a block, and a flipped block cannot have its pins on M4 and M6 on their tracks at once. The parent's equivalence check leaves its blocks as black boxes, and each block is proved in its own run. Neither parent is laid out yet (see Known issues). The transition pipeline, at 354k cells, was laid out whole in 7.1 GB, so it was not split around its L1 banks.
+A unit too large for one layout is split along its own hierarchy. Its blocks are laid out first as units, `make pnr-abstract-UNIT` writes the abstract of each (a LEF view and a timing model per corner), and the parent is synthesized with its blocks as black boxes and places them as macros (`PNR_BLOCKS_UNIT`). The cluster places its eight operand collectors and its transition pipeline this way, and the L2 its eight banks. The blocks are placed unflipped by `syn/layout_blocks.tcl`, because the macro placer may flip a block, and a flipped block cannot have its pins on M4 and M6 on their tracks at once. A block routes on M1 to M6 and takes its pins on M4 to M6, so that the parent's power grid (`syn/layout_pdn.tcl`) can cross it with M7 straps and reach the block's own M6 straps. The parent's equivalence check leaves its blocks as black boxes, and each block is proved in its own run. Neither parent has been laid out to the end (see Known issues). The transition pipeline, at 354k cells, was laid out whole in 7.1 GB, so it was not split around its L1 banks.
 
 `make pnr-whole` lays out the whole block once more from the joined netlist of `make pnr`, with the remedies that its global route named and the lightened run did not try: routability-driven global placement, 30% core utilization, a placement density of 0.45, macro halos of 6 um, and timing repair back in the clock tree and global route stages (`LAYOUT_ROUTABLE` in `syn/config.mk`). It needs over 10 GB.
 
@@ -156,13 +156,13 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Layout of the reduced build, `txd_axi_master` alone | 43,304 cells, 51.5% utilization; setup slack +524.6 ps (slow) and +1,202.6 ps (fast), hold +53.7 and +25.4 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_axi_master` |
 | Layout of the reduced build, `txd_ctrl` alone | 95,943 cells, 49.5% utilization; setup slack +613.6 and +1,279.9 ps, hold +51.1 and +24.5 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_ctrl` |
 | Layout of the reduced build, `txd_egress_inline` alone | 28,959 cells, 45.1% utilization; setup slack +1,220.8 and +1,426.4 ps, hold +44.4 and +9.4 ps, no DRC violation, routed netlist proved equivalent, 18.4 minutes | 2,500 ps at both corners | reduced | `make pnr-txd_egress_inline` |
-| Layout of the reduced build, `txd_opcoll` alone | 20,964 cells, 25 macros, 44.8% utilization; setup slack +1,053.5 ps (slow) and +1,313.6 ps (fast), hold +51.9 and +19.5 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.5 minutes, 0.6 GB | 2,500 ps at both corners | reduced | `make pnr-txd_opcoll` |
+| Layout of the reduced build, `txd_opcoll` alone, routed up to M7 | 20,964 cells, 25 macros, 44.8% utilization; setup slack +1,053.5 ps (slow) and +1,313.6 ps (fast), hold +51.9 and +19.5 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.5 minutes, 0.6 GB | 2,500 ps at both corners | reduced | `make pnr-txd_opcoll` |
 | Layout of the reduced build, `txd_ingress` alone | 40,866 cells, 80 macros, 45.8% utilization; setup slack +145.4 and +949.3 ps, hold +18.2 and +15.1 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.4 minutes, 0.9 GB | 2,500 ps at both corners | reduced | `make pnr-txd_ingress` |
 | Layout of the reduced build, `txd_payload_buf` alone | 69,491 cells, 360 macros, 42.5% utilization; setup slack +523.2 and +1,036.3 ps, hold +57.8 and +11.4 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.8 minutes, 2.1 GB | 2,500 ps at both corners | reduced | `make pnr-txd_payload_buf` |
 | Layout of the reduced build, `txd_fcm` alone | 105,846 cells, 48 macros, 45.9% utilization; setup slack +236.0 and +1,192.8 ps, hold +65.8 and +17.3 ps, no DRC violation, every net routed, routed netlist proved equivalent, 2.1 minutes, 1.8 GB | 2,500 ps at both corners | reduced | `make pnr-txd_fcm` |
 | Layout of the reduced build, `txd_match` alone | 190,582 cells, 412 macros, 43.0% utilization; setup slack +287.8 and +1,018.1 ps, hold +53.0 and +11.0 ps, no DRC violation, every net routed, routed netlist proved equivalent, 15.1 minutes on a loaded machine, 3.5 GB | 2,500 ps at both corners | reduced | `make pnr-txd_match` |
-| Layout of the reduced build, `txd_xpipe` alone | 459,446 cells, 768 macros, 44.0% utilization; setup slack +89.0 and +947.8 ps, hold +52.0 and +18.8 ps, no DRC violation, every net routed, routed netlist proved equivalent (626 s), 29.1 minutes, 7.1 GB | 2,500 ps at both corners | reduced | `make pnr-txd_xpipe` |
-| Layout of the reduced build, `txd_l2_bank` alone, with the port width that the L2 gives it | 38,122 cells, 18 macros, 43.4% utilization; setup slack +729.6 and +1,318.8 ps, hold +53.9 and +18.3 ps, no DRC violation, every net routed, routed netlist proved equivalent, 2.2 minutes, 0.8 GB | 2,500 ps at both corners | reduced | `make pnr-txd_l2_bank` |
+| Layout of the reduced build, `txd_xpipe` alone, routed up to M7 | 459,446 cells, 768 macros, 44.0% utilization; setup slack +89.0 and +947.8 ps, hold +52.0 and +18.8 ps, no DRC violation, every net routed, routed netlist proved equivalent (626 s), 29.1 minutes, 7.1 GB | 2,500 ps at both corners | reduced | `make pnr-txd_xpipe` |
+| Layout of the reduced build, `txd_l2_bank` alone, as a block of the L2 (port width of 2 bits, routed up to M6) | 36,958 cells, 18 macros, 43.0% utilization; setup slack +695.6 and +1,368.2 ps, hold +38.4 and +13.9 ps, no DRC violation, every net routed, routed netlist proved equivalent, 7.9 minutes on a loaded machine, 0.7 GB | 2,500 ps at both corners | reduced | `make pnr-txd_l2_bank` |
 | Layout of the reduced lookaside build, `txd_dma` alone | 93,662 cells, 100 macros, 44.3% utilization; setup slack +93.3 and +869.9 ps, hold +57.5 and +12.1 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.8 minutes, 1.8 GB | 2,500 ps at both corners | reduced | `make pnr-txd_dma` |
 | Layout of the reduced lookaside build, `txd_egress_lookaside` alone | 13,334 cells, 16 macros, 46.3% utilization; setup slack +650.9 and +1,162.1 ps, hold +74.8 and +34.0 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.4 minutes, 0.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_egress_lookaside` |
 | Layout of the reduced lookaside build, `txd_page_free` alone | 6,106 cells, 28 macros, 42.7% utilization; setup slack +358.8 and +1,332.0 ps, hold +76.6 and +21.6 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.3 minutes, 0.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_page_free` |
@@ -185,7 +185,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.61 useful steps per cycle, 43.2% and 41.2% of the issue slots useful in the last run of `make test ONLY="top_throughput top_utilization top_utilization_mix"`).
 - Neither top meets the 2,500 ps clock in the layout estimate of `make synth`, on one-level wire paths into and out of the transition pipeline. Both tops were synthesized from the same RTL. The inline top misses by 64 ps on the hot-row arbiter's served lanes into the pipeline (`lane_served_r` to `i_hot_served`), by 19 ps on the MSHR wake register out of it (`wake_r` to `o_wake`) and by 14 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`). The lookaside top misses on the same three paths, by 26, 17 and 14 ps. An earlier synthesis of the inline top on the merged build, before the MSHR block took the L2's port-open flag into a flop of its own, missed by 92 ps on that flag (`init_done_r` to `i_l2_req_open`). The per-unit border report of the results files times every border bit over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -632 ps on the operand collector's border), and the layout estimate is the figure to meet. The routable register-file tiles that replaced `fakeregfile_128x64` raise the macro count of the inline top from 8,052 to 15,852 and its macro area from 1.71 to 2.21 mm2, and the L2 grows from 98,091 to 120,933 flops with its input and response queues (`syn/results_txd_*.txt` list each unit before and after). `make synth-unit-txd_cluster SYNTH_THREADS=2` synthesizes one cluster alone with its transition pipeline built apart, as the tops build it. Before the wake register moved into each lane's write-back it missed by 20.5 ps on the wake path (`wake_r` to `o_wake`). With each lane's wake register held only in its write-back and one error flop shared by all lanes, the cluster missed by 33.3 ps on that flop's wire to the lanes' wakes (`wake_err_r` to `o_wake_load_wake`). With a copy of the error flag in each lane's MSHR waiter list, the cluster has 240,774 flops, every wake path meets, and the layout estimate misses by 7.4 ps on the class from the operand collectors into the pipeline (`o_issue_cls` to `i_issue_cls`), by 5.0 ps on the collector's wake operands (`rdata_r` to `o_wake_last_byte`), by 2.9 ps on the hot-row valid flags out of the pipeline (`hot_r` to `o_hot_valid`) and by 1.6 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`). The hot-row paths into the pipeline (`lane_served_r` to `i_hot_served` and `hot_desc_r` to `i_hot_desc`) meet there, so they miss only at the scale of the whole top. Neither top has been synthesized since the wake register moved.
-- The cluster and the L2 are not laid out. Each parent is synthesized around its blocks (103,673 cells for the cluster and 106,449 for the L2) and places them, but its power grid stops with PDN-0006 (the block's VDD straps on M6 are covered by the obstruction that its abstract puts on all of M7). The blocks route signals on M7 and take pins on M7, so a block must be laid out again with M7 left to its parent, and the parent's grid needs M7 straps over the blocks, before `make pnr-txd_cluster` and `make pnr-txd_l2` can run through. Each block passes alone (`txd_opcoll`, `txd_xpipe`, `txd_l2_bank`).
+- The cluster and the L2 are not laid out to the end. Each parent is synthesized around its blocks (103,673 cells for the cluster and 106,449 for the L2) and places them. With blocks routed up to M7, the parent's power grid stopped with PDN-0006, because the block's VDD straps on M6 lie under the obstruction that its abstract puts on all of M7. The blocks now leave M7 to their parent, and the L2 then passed its power grid around banks laid out that way, but its layout has not been run to its final report. `txd_opcoll` and `txd_xpipe` pass alone only as laid out up to M7, and have not been laid out again up to M6.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
 - `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and none of them has been tried. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
 - On a loaded machine the simulator can restart a long run after an internal fault, which makes that run several times slower.
