@@ -72,6 +72,7 @@ The test command is `make ci`. It makes the test cases, then runs `make lint`, `
 | `make synth` | Synthesis of every shipped build at full size for ASAP7 at the slow corner, outside CI; its summary goes to `syn/results_<top>.txt` |
 | `make pnr` | Layout of the reduced build as one design, outside CI (see Layout of the reduced build) |
 | `make pnr-units` | The same unit by unit, and `make pnr-macro-check` lays out each macro kind that the RAM wrappers use between flops |
+| `make pnr-whole` | The layout of the whole reduced block again, with the remedies that its global route names, outside CI |
 | `make gate` | Equivalence of the reduced build's netlist with its RTL, glue included, and top-level tests on that netlist from unknown initial values, outside CI |
 | `make model` | The Murphi models (needs the `rumur` package), outside CI |
 | `make formal` | Every SymbiYosys proof and cover, outside CI |
