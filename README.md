@@ -152,7 +152,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Synthesis of the whole lookaside top, slow corner | worst setup slack -26 ps by the layout estimate (see Known issues); 3.15 mm2 (2.24 mm2 of it in 16,208 macros), 6.54 M cells, 1.24 M flops, 48 minutes of CPU, 15.1 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_lookaside_top.txt`) |
 | Synthesis of the reduced build in parts, for layout | 1,272,990 cells, 305,952 flops, 2,160 macros, 0.41 mm2; 510 s of CPU in 12 runs, 1.42 GB at most, with the L2 as one part, as laid out below; built around its banks in 13 runs, as it now is, 1,272,526 cells with the same flops and macros | none | reduced | `make pnr-synth-txd_inline_top` |
 | Layout of the whole reduced block | placed with its clock tree, 1,557,541 instances, 42% utilization; global routing ends with congestion (see Known issues) | 2,500 ps at both corners | reduced | `make pnr` |
-| Gate-level tests on the joined netlist of the reduced block, from unknown initial values | `gate_smoke`, `gate_table_err` and `gate_version` pass on the present netlist (1,272,526 cells, the L2 built around its banks), every control output known from the first edge after reset; 936 s for the three, one at a time | pass | reduced | `make gate-sim` |
+| Gate-level tests on the joined netlist of the reduced block, from unknown initial values | `gate_smoke`, `gate_table_err` and `gate_version` pass on the present netlist (the L2 built around its banks), every control output known from the first edge after reset; 83, 272 and 929 s, one at a time on a loaded machine | pass | reduced | `make gate-sim` |
 | Equivalence of the reduced block's netlist with its RTL | the glue and all 12 parts of the present netlist proved, the L2 as its queues and crossbars with its banks as black boxes and the bank once for all eight; the longest, `txd_xpipe`, in 955 s and 5.31 GB on two threads | every part proved | reduced | `make gate-equiv` |
 | Layout of the reduced build, `txd_axi_master` alone | 43,304 cells, 51.5% utilization; setup slack +524.6 ps (slow) and +1,202.6 ps (fast), hold +53.7 and +25.4 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_axi_master` |
 | Layout of the reduced build, `txd_ctrl` alone | 95,943 cells, 49.5% utilization; setup slack +613.6 and +1,279.9 ps, hold +51.1 and +24.5 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_ctrl` |
