@@ -457,6 +457,8 @@ A corrected error changes no result, so every test checks each packet, event and
 
 ``top_par_flight`` fails when STATUS never shows reload_busy and commit_busy together while it polls the COMMIT of slot 1.
 
+In the last run, with the parity RTL of the control unit, the clusters and the L2 joined, the twenty tests passed (``make test J=2`` with them named in ``ONLY``). Before the parity ports were connected, every one of them failed on the injection that was never taken.
+
 Several errors in one cycle are not produced at the top level, where one cluster reports, so the capture order within a cycle is left to the control unit's own testbench.
 
 Target tests
