@@ -799,7 +799,7 @@ Reloads
 
 A hot row or class entry that fails its check is reloaded from the slot's tables in DRAM by the commit sequencer. Requests from all clusters wait in one queue, and the sequencer runs them one at a time whenever no COMMIT is running. STATUS.reload_busy is set while a reload is queued or running. A slot does not read as FREE while a reload for it is queued or running. A reload whose slot has begun to retire, that is, no flow is bound to it, none of its segments is between start and release and its L1 and L2 lines are being invalidated, is dropped.
 
-A read error on a line of a reload ends the reload. For a class entry, the steps waiting on it complete with a table read error (CNT[11], table_read_err). For a hot row, the row stays invalid in that cluster, and its steps are served by the L1 until the next COMMIT of the slot.
+A read error on a line of a reload ends the reload. For a class entry, the entry is not written and the steps waiting on it are released. Their next read of the entry fails again, so each ends its thread as a table error (CNT[12], table_err) and counts in the uncorrected class counter. For a hot row, the row stays invalid in that cluster, and its steps are served by the L1 until the next COMMIT of the slot.
 
 Errors
 ------

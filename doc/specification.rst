@@ -533,7 +533,7 @@ Reloads
 
 A cluster sends a reload request (``par_reload_t``: hot row or class entry, slot, group, row, cluster, lane and byte) to the commit sequencer, which holds the requests of all clusters in one queue. The sequencer runs one reload at a time, and only while no COMMIT is running or waiting. A hot-row reload reads the lines of the row (one, two or four, as a COMMIT does) through the L2 and writes them into the table of the cluster that asked. The cluster clears the row's invalid mark once the part that holds the failed word has been written again. A class reload reads the line that holds the byte from the class map of every group of the slot, as a COMMIT does, and writes the byte's row into the class RAM of the one lane that asked, which releases the threads waiting on the entry. Each field of the row gets its parity from the data just read. A COMMIT written while a reload runs is accepted at once and starts when the reload has finished.
 
-A read error on a line of a reload ends it. The threads waiting on a class entry then complete their step with a table read error, and a hot row stays invalid until the next COMMIT of its slot, while the L1 serves its steps.
+A read error on a line of a reload ends it. A class entry is then left unwritten and its waiting threads are released, so their next read fails again and ends the thread with a table error, counted as uncorrected. A hot row stays invalid until the next COMMIT of its slot, while the L1 serves its steps.
 
 A reload must not write a slot that is being retired or loaded again. Retirement of a slot therefore starts only when no reload for it is queued or running, a request for a slot whose retirement has started is dropped when it leaves the queue, and the slot becomes FREE only once the queue holds no request for it.
 
