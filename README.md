@@ -129,7 +129,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Lane utilization, regex tables that fit in L1 | 69.8% of issue slots useful (89.38 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
 | The same with 8 groups mixed | 69.9% (89.48 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
 | Lane utilization on the lookaside top | 73.5% of issue slots useful (94.10 steps per cycle), and 73.5% with 8 groups mixed (94.14 steps per cycle, payload in at 49.9 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
-| Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 72 cycles (mean 5.7) over a 100,000-cycle window with 32.0 threads resident per lane, and 90 cycles (mean 5.3) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
+| Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 76 cycles (mean 5.7) over a 100,000-cycle window with 32.0 threads resident per lane, and 89 cycles (mean 5.4) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
 | The same on one cluster, 32 threads resident per lane | 137 cycles (mean 22.7), and 126 cycles (mean 27.6) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | 1 cluster, 512 pages | `make test ONLY="top_progress la_progress"` |
 | Issue of a popped thread, oldest-first bound of 8 cycles | 11 cycles at most after its pop into a slot or join entry | bound plus 30 cycles | 1 cluster | `make test ONLY=top_starve_oldest` |
 | Warp slot loop, S0 to next S0 without a switch-out | 6 cycles at least | 6 cycles | 1 cluster | `make test ONLY=cluster_same_line` |
@@ -156,7 +156,7 @@ In `top_utilization_full` the slots split into 69.8% stepped, 3.4% lost a bank, 
 
 In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`) the payload buffer holds 76.8% of its pages in scan, 22.6% pending behind a segment of the same flow, 0.5% waiting for a thread and 0.1% being written, with 1.9 of its 2,048 pages free on average. That is 511.5 KiB of payload on average and 512 KiB at most. No page waits for its release once scanned, because the lookaside top frees each page as soon as every group's thread has moved past it. The page monitor counts each page from its pop off the free list, and in every cycle of the run it found the states adding up to the pages taken, none of them negative, and the pages taken and the ingress free count making up the buffer. The test's own figure of payload held in the block, 672.2 KiB on average, counts a segment's payload from its DMA read to the write of its segment record, and so includes payload whose pages have already been freed.
 
-The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,243,315, 346,382, 10,012, 1,439 and 30 times, and in that of `la_progress_full` 1,108,725, 171,033, 6,031, 481 and 15 times, with none longer. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
+The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,242,436, 344,636, 9,497, 1,680 and 22 times, and in that of `la_progress_full` 1,032,852, 181,794, 6,063, 876 and 64 times, with none longer. Both were run with the window prefetch. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
 `make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 20 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`); the rest of `make formal-ci` was not rerun since. The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 34 deliberate test bugs of the mutant table, 27 are killed by their tests, 5 are proved equivalent with eqy (M10, M16, M23, M30, M32), and 2 are waived with their reasons (M05, M33). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
 
