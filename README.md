@@ -125,7 +125,7 @@ The match unit repairs setup with a margin of 50 ps (`LAYOUT_SETUP_MARGIN_txd_ma
 
 A unit too large for one layout is split along its own hierarchy. Its blocks are laid out first as units, `make pnr-abstract-UNIT` writes the abstract of each (a LEF view and a timing model per corner), and the parent is synthesized with its blocks as black boxes and places them as macros (`PNR_BLOCKS_UNIT`). The cluster places its eight operand collectors and its transition pipeline this way, and the L2 its eight banks. The blocks are placed unflipped by `syn/layout_blocks.tcl`, because the macro placer may flip a block, and a flipped block cannot have its pins on M4 and M6 on their tracks at once. A block routes on M1 to M6 and takes its pins on M4 to M6, so that the parent's power grid (`syn/layout_pdn.tcl`) can cross it with M7 straps and reach the block's own M6 straps. The parent's equivalence check leaves its blocks as black boxes, and each block is proved in its own run. Neither parent has been laid out to the end (see Known issues). The transition pipeline, at 354k cells, was laid out whole in 7.1 GB, so it was not split around its L1 banks.
 
-`make pnr-whole` lays out the whole block once more from the joined netlist of `make pnr`, with the remedies that its global route named and the lightened run did not try: routability-driven global placement, 30% core utilization, a placement density of 0.45, macro halos of 6 um, and timing repair back in the clock tree and global route stages (`LAYOUT_ROUTABLE` in `syn/config.mk`). It needs over 10 GB.
+`make pnr-whole` lays out the whole block once more from the joined netlist of `make pnr`, with the remedies that its global route named and the lightened run did not try: routability-driven global placement, 30% core utilization, a placement density of 0.45, macro halos of 6 um, and timing repair back in the clock tree and global route stages (`LAYOUT_ROUTABLE` in `syn/config.mk`). It needs over 10 GB. Its one run got through placement (1,748,425 instances, placement overflow 0.100, 32% utilization, 45 minutes of finished steps) and was ended by the machine at 13.7 GB during timing repair after the clock tree, when the worst setup slack had come from -2,911 ps to -857 ps in six passes.
 
 ## Results
 
@@ -186,9 +186,9 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.61 useful steps per cycle, 43.2% and 41.2% of the issue slots useful in the last run of `make test ONLY="top_throughput top_utilization top_utilization_mix"`).
 - Neither top meets the 2,500 ps clock in the layout estimate of `make synth`, on one-level wire paths into and out of the transition pipeline. Both tops were synthesized from the same RTL. The inline top misses by 64 ps on the hot-row arbiter's served lanes into the pipeline (`lane_served_r` to `i_hot_served`), by 19 ps on the MSHR wake register out of it (`wake_r` to `o_wake`) and by 14 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`). The lookaside top misses on the same three paths, by 26, 17 and 14 ps. An earlier synthesis of the inline top on the merged build, before the MSHR block took the L2's port-open flag into a flop of its own, missed by 92 ps on that flag (`init_done_r` to `i_l2_req_open`). The per-unit border report of the results files times every border bit over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -632 ps on the operand collector's border), and the layout estimate is the figure to meet. The routable register-file tiles that replaced `fakeregfile_128x64` raise the macro count of the inline top from 8,052 to 15,852 and its macro area from 1.71 to 2.21 mm2, and the L2 grows from 98,091 to 120,933 flops with its input and response queues (`syn/results_txd_*.txt` list each unit before and after). `make synth-unit-txd_cluster SYNTH_THREADS=2` synthesizes one cluster alone with its transition pipeline built apart, as the tops build it. Before the wake register moved into each lane's write-back it missed by 20.5 ps on the wake path (`wake_r` to `o_wake`). With each lane's wake register held only in its write-back and one error flop shared by all lanes, the cluster missed by 33.3 ps on that flop's wire to the lanes' wakes (`wake_err_r` to `o_wake_load_wake`). With a copy of the error flag in each lane's MSHR waiter list, the cluster has 240,774 flops, every wake path meets, and the layout estimate misses by 7.4 ps on the class from the operand collectors into the pipeline (`o_issue_cls` to `i_issue_cls`), by 5.0 ps on the collector's wake operands (`rdata_r` to `o_wake_last_byte`), by 2.9 ps on the hot-row valid flags out of the pipeline (`hot_r` to `o_hot_valid`) and by 1.6 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`). The hot-row paths into the pipeline (`lane_served_r` to `i_hot_served` and `hot_desc_r` to `i_hot_desc`) meet there, so they miss only at the scale of the whole top. Neither top has been synthesized since the wake register moved.
-- The cluster and the L2 are not laid out to the end. Each parent is synthesized around its blocks (103,673 cells for the cluster and 106,449 for the L2) and places them. With blocks routed up to M7, the parent's power grid stopped with PDN-0006, because the block's VDD straps on M6 lie under the obstruction that its abstract puts on all of M7. The blocks now leave M7 to their parent, and the L2 then passed its power grid around banks laid out that way, but its layout has not been run to its final report. `txd_opcoll` and `txd_xpipe` pass alone only as laid out up to M7, and have not been laid out again up to M6.
+- The cluster and the L2 are not laid out to the end. Each parent is synthesized around its blocks (103,673 cells for the cluster and 106,449 for the L2) and places them. With blocks routed up to M7, the parent's power grid stopped with PDN-0006, because the block's VDD straps on M6 lie under the obstruction that its abstract puts on all of M7. The blocks now leave M7 to their parent. The L2 then passed its power grid around banks laid out that way, with a setup slack of -271 ps after the clock tree, but its global route ended with congestion, about 897,000 tracks over capacity, because the 10 um gaps between the banks leave no room for the L2's own wiring. The banks need wider spacing, or pins only on the sides that face the L2's queues. The cluster was not laid out again after the change. `txd_opcoll` and `txd_xpipe` pass alone only as laid out up to M7, and have not been laid out again up to M6.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
-- `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and none of them has been tried. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
+- `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and `make pnr-whole` tries them (see Layout of the reduced build): that run was ended for lack of memory during timing repair after the clock tree. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
 - On a loaded machine the simulator can restart a long run after an internal fault, which makes that run several times slower.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
