@@ -41,6 +41,7 @@ These are built and run in the tests listed under Results:
 - An eight-bank L2 whose requesters hold credits for an input queue per bank, so a busy bank holds no request to another bank. Each bank looks up its tags every cycle while its 16 MSHRs are busy, merges requests from every requester, and parks misses that find no MSHR in a replay queue of 256 entries in RAM. The tag RAM holds the valid bits, and a slot's retirement sweep walks the sets with a guaranteed share of the port. An AXI4 master with a shared pool of 128 read tags.
 - A match unit that takes one accept record per cycle, merges the events of a flow's groups into nondecreasing end-offset order and emits a done token per segment, so segments are released in per-flow arrival order.
 - Control with the full register map, a commit sequencer that loads the byte-class maps and hot rows into every cluster, slot retirement, interrupts, and statistics counters of traffic, errors, misses, conflicts, hot-row hits and stalls by cause (input held, output held, no ready warp, MSHRs full, L2 MSHRs full, DRAM read tags exhausted), with the lane counters also per cluster. The C register header is `sw/txd_regs.h`.
+- Even parity on every on-chip RAM that holds a copy of the rule tables: one bit per 32-bit entry of the L1 data RAMs, the hot-row banks and the L2 data RAMs, one per way's tag entry of the L2 tag RAMs and one per 6-bit field of the lanes' class RAMs, each written only with its own field. An error is corrected by reading the tables again: an L1 word that fails becomes an L1 miss, an L2 line that fails clears its way and replays, and a hot row or class entry that fails is reloaded by the commit sequencer. A class entry that fails again after its reload ends its thread as a table error. Corrected and uncorrected counters per memory kind, a first-error capture register, an injection register and a parity interrupt are in the register map (see Table memory parity in the interface document).
 - RAM wrappers that build every array over 4,096 bits, and the small arrays that a caller names, from the ASAP7 platform's RAM and register-file macros whose pins the router reaches, with simulation models of the macros in `rtl/lib/macros/` on one shared model, so the tests run the same tiling that synthesis gets.
 
 ## Layout
