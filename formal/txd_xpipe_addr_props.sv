@@ -12,7 +12,8 @@ module txd_xpipe_addr_props
     input line_addr_t                  o_line       [NUM_LANES],
     input logic       [WORD_SEL_W-1:0] o_word       [NUM_LANES],
     input bank_hash_t                  o_bank       [NUM_LANES],
-    input logic       [ NUM_LANES-1:0] o_class_err
+    input logic       [ NUM_LANES-1:0] o_class_err,
+    input logic       [ NUM_LANES-1:0] o_cls_hold
 );
 
   // Check the issue contract: tables aligned to their size, base hash from the base
@@ -43,7 +44,7 @@ module txd_xpipe_addr_props
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      out_ok[l] = !o_valid[l] || o_class_err[l]
+      out_ok[l] = !o_valid[l] || o_class_err[l] || o_cls_hold[l]
           || (o_line[l] == addr_r[l][ADDR_W-1:LINE_OFFSET_W]
               && o_word[l] == addr_r[l][LINE_OFFSET_W-1:2]
               && o_bank[l] == line_hash(o_line[l]));
@@ -89,5 +90,6 @@ bind txd_xpipe_addr txd_xpipe_addr_props u_xpipe_addr_props (
     .o_line       (o_line),
     .o_word       (o_word),
     .o_bank       (o_bank),
-    .o_class_err  (o_class_err)
+    .o_class_err  (o_class_err),
+    .o_cls_hold   (o_cls_hold)
 );
