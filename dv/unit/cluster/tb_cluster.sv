@@ -187,6 +187,11 @@ module tb_cluster;
   logic     cs_resp_ready;
   l2_resp_t cs_resp;
 
+  logic      cs_class_wr_valid;
+  class_wr_t cs_class_wr;
+  logic      cs_hot_wr_valid;
+  hot_wr_t   cs_hot_wr;
+
   txd_commit_seq u_commit (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -218,10 +223,6 @@ module tb_cluster;
   );
 
   // Reload writes of the bench share the commit sequencer's write path
-  logic      cs_class_wr_valid;
-  class_wr_t cs_class_wr;
-  logic      cs_hot_wr_valid;
-  hot_wr_t   cs_hot_wr;
   logic      tb_class_wr_valid;
   class_wr_t tb_class_wr;
   logic      tb_hot_wr_valid;
@@ -2499,6 +2500,14 @@ module tb_cluster;
     if (r.is_class && !par_table_seen.exists(table_key(w))) begin
       fail($sformatf("class reload of lane %0d entry %0h, which was never injected", r.lane,
                      w.index));
+    end
+    foreach (reload_queue[i]) begin
+      if (reload_queue[i].is_class && r.is_class && reload_queue[i].lane == r.lane &&
+          {reload_queue[i].slot, reload_queue[i].group, reload_queue[i].byte_value} ==
+          {r.slot, r.group, r.byte_value}) begin
+        fail($sformatf("class reload of lane %0d entry %0h requested again before it was written",
+                       r.lane, w.index));
+      end
     end
     par_reloads++;
     reload_queue.push_back(r);
