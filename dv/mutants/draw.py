@@ -32,6 +32,24 @@ UNITS = {
     "cluster_front": dict(files=["rtl/cluster/*.sv"], test=None),
 }
 
+# Line sets drawn apart from the shares, each with its size, a filter on the
+# line's code and the test of each file
+EXTRA = {
+    "parity": dict(
+        count=6,
+        words=re.compile(r"par_|parity|inject|reload|conv"),
+        tests={
+            "rtl/l2/txd_l2_bank.sv": "l2_par_data_merge",
+            "rtl/cluster/txd_l1_bank.sv": "cluster_l1_parity",
+            "rtl/cluster/txd_l1.sv": "cluster_l1_parity",
+            "rtl/cluster/txd_hot_table.sv": "cluster_table_parity",
+            "rtl/cluster/txd_opcoll.sv": "cluster_table_parity",
+            "rtl/ctrl/txd_parity_log.sv": "ctrl_par_log",
+            "rtl/ctrl/txd_reload_queue.sv": "ctrl_par_reload",
+            "rtl/ctrl/txd_commit_seq.sv": "ctrl_par_reload",
+        }),
+}
+
 CONTROL_WORDS = {
     "valid", "ready", "en", "enable", "we", "state", "grant", "req", "take", "push", "pop",
     "stall", "fire", "full", "empty", "busy", "done", "allow", "clear", "start", "finish",
@@ -50,6 +68,8 @@ TERM = r"(!|~)?(\w*'\([^()]*\)|\([^()]*\)|\w+(\[[^\]]*\])*(\.\w+(\[[^\]]*\])*)*)
 
 
 def unit_files(unit):
+    if unit in EXTRA:
+        return sorted(EXTRA[unit]["tests"])
     files = set()
     for pattern in UNITS[unit]["files"]:
         files.update(glob.glob(pattern))
@@ -351,17 +371,24 @@ def write_table(path, header, rows):
             f.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
+def unit_candidates(unit):
+    words = EXTRA[unit]["words"] if unit in EXTRA else None
+    for path in unit_files(unit):
+        for number, text, kind, found in candidates(path):
+            if words is None or words.search(strip_comment(text)):
+                yield path, number, text, kind, found
+
+
 def draw_unit(unit, count, control_count, test, seed, rows):
     used = {(row["file"], row["line"]) for row in rows}
     pool = {"control": [], "data": []}
     texts = {}
-    for path in unit_files(unit):
-        for number, text, kind, found in candidates(path):
-            key = f"{path}:{number}"
-            if (path, str(number)) in used:
-                continue
-            pool[kind].append(key)
-            texts[key] = (text, found, kind)
+    for path, number, text, kind, found in unit_candidates(unit):
+        key = f"{path}:{number}"
+        if (path, str(number)) in used:
+            continue
+        pool[kind].append(key)
+        texts[key] = (text, found, kind)
 
     # Draw half control, half data
     drawn = shuf(pool["control"], control_count, f"{seed}:{unit}:control")
@@ -377,8 +404,10 @@ def draw_unit(unit, count, control_count, test, seed, rows):
         names = [name for name, _ in found]
         name = shuf(names, 1, f"{seed}:{key}")[0]
         new_code = dict(found)[name]
+        row_test = test or EXTRA[unit]["tests"][path]
         new_rows.append(dict(unit=unit, file=path, line=number, **{"class": kind},
-                             operator=name, test=test, old=text.strip(), new=new_code, waived=""))
+                             operator=name, test=row_test, old=text.strip(), new=new_code,
+                             waived=""))
     return new_rows
 
 
@@ -398,9 +427,8 @@ def main():
 
     # Show candidates or shares
     if options.candidates:
-        for path in unit_files(options.candidates):
-            for number, text, kind, found in candidates(path):
-                print(f"{path}:{number}\t{kind}\t{','.join(n for n, _ in found)}\t{text.strip()}")
+        for path, number, text, kind, found in unit_candidates(options.candidates):
+            print(f"{path}:{number}\t{kind}\t{','.join(n for n, _ in found)}\t{text.strip()}")
         return 0
     recorded = header_value(header, "shares")
     if recorded:
@@ -434,19 +462,29 @@ def main():
 
     # Draw each unit
     for unit in options.units:
-        if unit not in UNITS:
-            sys.exit(f"unknown unit {unit}; units: {' '.join(UNITS)}")
-        test = options.test or UNITS[unit]["test"]
-        if test not in tests:
-            sys.exit(f"{unit}: test {test} is in no test.list; give --test")
+        if unit not in UNITS and unit not in EXTRA:
+            sys.exit(f"unknown unit {unit}; units: {' '.join(list(UNITS) + list(EXTRA))}")
+        if unit in EXTRA:
+            test = options.test
+            unit_tests = {test} if test else set(EXTRA[unit]["tests"].values())
+            share = EXTRA[unit]["count"]
+            share_control = (share + 1) // 2
+        else:
+            test = options.test or UNITS[unit]["test"]
+            unit_tests = {test}
+            share = shares[unit]
+            share_control = control[unit]
+        for name in sorted(unit_tests):
+            if name not in tests:
+                sys.exit(f"{unit}: test {name} is in no test.list; give --test")
         have = [row for row in rows if row["unit"] == unit]
         if have and not options.top_up:
             sys.exit(f"{unit}: already drawn ({len(have)} rows); existing rows are never redrawn")
-        want = shares[unit] - len(have)
+        want = share - len(have)
         have_control = sum(1 for row in have if row["class"] == "control")
         round_seed = seed if not have else f"{seed}:top-up:{len(have)}"
-        print(f"drawing {want} lines of {unit} ({control[unit] - have_control} control)")
-        new_rows = draw_unit(unit, want, max(0, control[unit] - have_control), test,
+        print(f"drawing {want} lines of {unit} ({share_control - have_control} control)")
+        new_rows = draw_unit(unit, want, max(0, share_control - have_control), test,
                              round_seed, rows)
         number = max([int(row["id"][1:]) for row in rows] + [0])
         for row in new_rows:
