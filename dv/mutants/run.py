@@ -90,21 +90,44 @@ def test_entry(name, folder):
     return None
 
 
-def build_check(test, folder, timeout):
-    """Elaborate the mutant with slang, so a bad edit is never counted as a kill"""
+def elaborate(test, folder, timeout):
+    """Return the error lines of slang on a tree, or a one-line problem"""
     entry = test_entry(test, folder)
     if entry is None:
-        return f"test {test} is in no test.list"
+        return None, f"test {test} is in no test.list"
     files, top = entry
     try:
         result = subprocess.run(["slang", "-q", "--top", top, "-f", files], cwd=folder,
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return "elaboration timed out"
-    if result.returncode != 0:
-        lines = (result.stdout + result.stderr).strip().splitlines()
-        return lines[0] if lines else f"slang exit code {result.returncode}"
-    return None
+        return None, "elaboration timed out"
+    if result.returncode == 0:
+        return [], None
+    output = (result.stdout + result.stderr).strip().splitlines()
+    errors = [line for line in output if re.search(r": error: ", line)]
+    if not errors:
+        return None, output[0] if output else f"slang exit code {result.returncode}"
+    return errors, None
+
+
+BASE_ERRORS = {}
+
+
+def build_check(test, folder, timeout):
+    """Elaborate the mutant with slang, so a bad edit is never counted as a kill"""
+    errors, problem = elaborate(test, folder, timeout)
+    if problem or not errors:
+        return problem
+
+    # Count only errors that the tree without the fault does not give, since
+    # some testbenches write RAM models from outside and slang refuses that
+    if test not in BASE_ERRORS:
+        BASE_ERRORS[test] = elaborate(test, ".", timeout)
+    base, base_problem = BASE_ERRORS[test]
+    if base_problem:
+        return f"{errors[0]} (without the fault: {base_problem})"
+    new = [line for line in errors if line not in base]
+    return new[0] if new else None
 
 
 def run_test(test, folder, sim, timeout):
