@@ -262,7 +262,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", required=True, help="simulator command with {files} {top} {seed} {args} {dir}")
     parser.add_argument("--table", default=draw.TABLE)
-    parser.add_argument("--ci", action="store_true", help="run only the rows of units in CI")
+    parser.add_argument("--ci", action="store_true", help="run only the rows in CI, by unit or by id")
     parser.add_argument("--rows", nargs="+", metavar="ID", help="run only these rows")
     parser.add_argument("-j", type=int, default=4, help="mutants run at once")
     parser.add_argument("--timeout", type=float, default=600, help="wall seconds per test")
@@ -287,7 +287,8 @@ def main():
             sys.exit(f"{row['id']}: a waiver reads 'waived: REASON'")
     if options.ci:
         units = (draw.header_value(header, "ci") or "").split()
-        rows = [row for row in rows if row["unit"] in units]
+        extra = (draw.header_value(header, "ci rows") or "").split()
+        rows = [row for row in rows if row["unit"] in units or row["id"] in extra]
     if options.rows:
         missing = set(options.rows) - {row["id"] for row in rows}
         if missing:
