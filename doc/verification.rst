@@ -863,14 +863,16 @@ The Murphi models and their results are described in the Texoma-DFA protocol mod
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 35 deliberate test bugs, each a one-line fault except M38 and M42, which change adjacent lines. ``dv/mutants/draw.py`` drew 30 lines once, with a fixed seed, across the units in proportion to their logic and half of them in control logic, and picked each fault from a fixed list of operators. A row gives the old and the new text of its line, which never change, and the test that must fail with the fault in place. M38, M42, M43, M44 and M45 were written by hand, to show that the progress monitors fail when a thread is kept waiting (see Progress), and they do not count toward the 30. M02, M03 and M06 left the table when their lines were gone. The draw then topped up each unit to the share recorded at the first draw, from the lines of the RTL at the time, with a seed made from the table's seed and the unit's row count. The last top-up drew M46 from the match unit's present RTL, so 30 drawn rows stand, 15 of them in control logic. You top up a unit with ``python3 dv/mutants/draw.py UNIT --top-up``, and you must commit the new rows before you run them.
+The mutant table ``dv/mutants/mutants.tsv`` holds 41 deliberate test bugs, each a one-line fault except M38 and M42, which change adjacent lines. ``dv/mutants/draw.py`` drew 30 lines once, with a fixed seed, across the units in proportion to their logic and half of them in control logic, and picked each fault from a fixed list of operators. A row gives the old and the new text of its line, which never change, and the test that must fail with the fault in place. M38, M42, M43, M44 and M45 were written by hand, to show that the progress monitors fail when a thread is kept waiting (see Progress), and they do not count toward the 30. M02, M03 and M06 left the table when their lines were gone. The draw then topped up each unit to the share recorded at the first draw, from the lines of the RTL at the time, with a seed made from the table's seed and the unit's row count. The last top-up drew M46 from the match unit's present RTL, so 30 drawn rows stand, 15 of them in control logic. You top up a unit with ``python3 dv/mutants/draw.py UNIT --top-up``, and you must commit the new rows before you run them.
+
+The table memory parity came after the first draw and has a draw of its own. ``python3 dv/mutants/draw.py parity`` draws 6 lines, half of them in control logic, with the table's seed and operators. It draws from the lines of the parity files (the L2 and L1 banks, the L1, the hot-row table, the operand collector, the parity log, the reload queue and the commit sequencer) whose code contains ``par_``, ``parity``, ``inject``, ``reload`` or ``conv``, and it names each row's test by its file. These rows are M47 to M52, and they do not count toward the 30.
 
 ``make mutants`` applies every row to its own copy of the tree under ``build/mutants/``, checks that the copy still elaborates, and runs the row's test, which must first pass without the fault. A row is killed when its test fails. ``make mutants ROWS="M16 M24" J=2`` runs the named rows only. The last column marks the rows that are not expected to fail their test:
 
 * ``equivalent: formal/mutant_mNN.eqy`` names an eqy proof that the fault cannot change the unit's ports. The row counts as equivalent only when eqy proves the design and the mutant equal within 30 minutes. A failed, undecided or timed-out proof fails the row.
 * ``waived: REASON`` accepts a surviving fault for the reason given. At most two rows may be waived, and ``run.py`` refuses a table with more.
 
-``make mutants-ci`` runs the rows of the units named on the table's ``# ci:`` line, and ``make ci`` runs it after the tests. A unit is named there once each of its rows is killed, proved equivalent or waived. All 11 units are named.
+``make mutants-ci`` runs the rows of the units named on the table's ``# ci:`` line and the rows named on its ``# ci rows:`` line, and ``make ci`` runs it after the tests. A unit is named there once each of its rows is killed, proved equivalent or waived, and until then its killed rows are named one by one. All 11 units of the first draw are named, and so are the killed parity rows M47, M50, M51 and M52.
 
 .. list-table::
    :header-rows: 1
@@ -880,7 +882,7 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 35 deliberate test bugs, each 
      - Rows
      - Which
    * - Killed
-     - 27
+     - 31
      - Every row not listed below
    * - Equivalent
      - 6
@@ -889,10 +891,58 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 35 deliberate test bugs, each 
      - 2
      - M05 (intake priority that the specification leaves open), M33 (the cycle in which a retiring slot reads FREE)
    * - Surviving
-     - 0
-     -
+     - 2
+     - M48, M49 (parity rows, see below)
 
 ``make mutants ROWS="M42 M38" J=1`` killed M38 and M42 with ``top_ready_order`` (59 and 114 seconds) by the order check, each with one error and a log of about 7 KB. With M38, 28,951 of 86,875 pops were out of order and the worst passed over 20 earlier entries. With M42, 1,580 of 85,312 pops were out of order and the worst passed over 12. Both faults pass ``top_progress``, whose longest waits were 209 and 137 cycles with them, against 132 cycles without a fault. An earlier run of ``make mutants``, before the ready FIFO, killed M43 with ``top_starve_oldest`` (212 seconds) by the pop-to-issue check, with waits of 41 to 50 cycles against a limit of 38. ``make mutants ROWS=M45 MUTANT_BASELINE=build/test J=1`` killed M45 with ``top_starve_long`` (79 seconds) by the ready-wait check, taking the test's result without the fault from ``make test ONLY=top_starve_long``. A call of ``dv/mutants/run.py`` with ``--ci --rows M45 --keep``, the options of ``make mutants-ci ROWS=M45`` with the mutant's copy kept, selected the row and killed it in the same way, and its log gave the waits given in Progress. Before the ready FIFO, ``make mutants-ci ROWS=M44 J=2`` killed M44, then a slot without the cap, with ``top_starve_scarce`` (147 seconds, 285 seconds of CPU with the compile of the mutant's copy) by the stay-wait check, with a stayed thread that had not issued 4,141 cycles after its write-back. The test passed without the fault in the same run, with 250 seconds of CPU. Before M38 was added, ``make mutants-ci J=4 MUTANT_TIMEOUT=900`` passed on the shared machine in 12 minutes, with 23 rows killed, 5 equivalent and 2 waived. An earlier run with a ``MUTANT_TIMEOUT`` of 300 seconds, while about 30 jobs shared the eight cores, failed after 17 minutes: the baseline runs of ``cluster_random``, ``top_backpressure``, ``top_counters`` and ``top_regs`` took longer than the limit, so their seven rows did not run. The default is now 900 seconds.
+
+``make mutants ROWS="M47 M48 M49 M50 M51 M52" J=2`` gave the following results for the parity rows, and ``make mutants-ci ROWS="M47 M50 M51 M52" J=2`` killed the four CI rows again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 16 22 24
+
+   * - Row
+     - Line
+     - Operator
+     - Test
+     - Result
+   * - M47
+     - ``rtl/ctrl/txd_commit_seq.sv:487``
+     - eq-to-ne
+     - ``ctrl_par_reload``
+     - Killed by the control unit's assertion that no output is asserted in reset
+   * - M48
+     - ``rtl/cluster/txd_opcoll.sv:399``
+     - flip-constant
+     - ``cluster_table_parity``
+     - Survived
+   * - M49
+     - ``rtl/cluster/txd_l1_bank.sv:284``
+     - invert-condition
+     - ``cluster_l1_parity``
+     - Survived
+   * - M50
+     - ``rtl/l2/txd_l2_bank.sv:566``
+     - drop-term
+     - ``l2_par_data_merge``
+     - Killed, the line loaded with an injected error passed its check and was read from DRAM once instead of twice
+   * - M51
+     - ``rtl/ctrl/txd_commit_seq.sv:492``
+     - flip-constant
+     - ``ctrl_par_reload``
+     - Killed, the class writes of a commit were taken for reload writes
+   * - M52
+     - ``rtl/l2/txd_l2_bank.sv:476``
+     - eq-to-ne
+     - ``l2_par_data_merge``
+     - Killed, the bank did not report the injection armed for it
+
+The cluster testbench does not elaborate on the present tree, because it still connects the commit sequencer's slot state and sweep ports, which a per-slot reload enable (``i_reload_slot_ok``) has replaced. Every ``tb_cluster`` test therefore fails before it starts, and M48 and M49 were first run against top tests. M48 survived ``top_par_class``, ``top_par_flight`` and ``top_par_regs``, and M49 survived ``top_par_l1``, ``top_par_flight`` and ``top_par_regs``. On a copy of the tree whose cluster testbench connects the present ports, both also survived their own tests, and M49 survived ``cluster_l1_parity_bcast``.
+
+M48 keeps a lane's class reload request up after it is taken, so the cluster sends the same reload again until the entry is written. The class entries still end up correct, and no test counts the reloads. On the same copy, a check in ``tb_cluster`` that fails a class reload request for an entry whose reload is still pending passed without the fault and killed M48 in ``cluster_table_parity``. That check is not yet part of the testbench.
+
+M49 changes what happens when an L1 parity error cannot convert the line. A step whose error finds every MSHR busy is parked on the MSHR of the line's last fill instead of returning as a loser, and a step that should join a conversion already in progress returns as a loser instead. No test injects an L1 parity error while every MSHR is busy. Two trial variants of ``cluster_l1_parity``, one with the MSHR-full load of ``cluster_mshr_full`` and one with L2 latencies of 100 to 200 cycles, failed without the fault (no injection was made, or an injected word was never read back), so neither became a test.
 
 The ingress and payload buffer rows are caught by the unit tests of ``dv/unit/ingress``: M21 by ``ingress_same_set``, M22 by ``ingress_basic`` and M24 by ``pb_row_ends``. In M24 a window that ends exactly at a row end also claims the next row's bank, so it waits for, or blocks, a requester of that bank. The testbench catches it because a window may be refused only for a bank that it needs.
 
