@@ -865,7 +865,7 @@ Mutants
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 41 deliberate test bugs, each a one-line fault except M38 and M42, which change adjacent lines. ``dv/mutants/draw.py`` drew 30 lines once, with a fixed seed, across the units in proportion to their logic and half of them in control logic, and picked each fault from a fixed list of operators. A row gives the old and the new text of its line, which never change, and the test that must fail with the fault in place. M38, M42, M43, M44 and M45 were written by hand, to show that the progress monitors fail when a thread is kept waiting (see Progress), and they do not count toward the 30. M02, M03 and M06 left the table when their lines were gone. The draw then topped up each unit to the share recorded at the first draw, from the lines of the RTL at the time, with a seed made from the table's seed and the unit's row count. The last top-up drew M46 from the match unit's present RTL, so 30 drawn rows stand, 15 of them in control logic. You top up a unit with ``python3 dv/mutants/draw.py UNIT --top-up``, and you must commit the new rows before you run them.
 
-The table memory parity came after the first draw and has a draw of its own. ``python3 dv/mutants/draw.py parity`` draws 6 lines, half of them in control logic, with the table's seed and operators. It draws from the lines of the parity files (the L2 and L1 banks, the L1, the hot-row table, the operand collector, the parity log, the reload queue and the commit sequencer) whose code contains ``par_``, ``parity``, ``inject``, ``reload`` or ``conv``, and it names each row's test by its file. These rows are M47 to M52, and they do not count toward the 30.
+The table memory parity came after the first draw and has a draw of its own. ``python3 dv/mutants/draw.py parity --no-ci`` draws 6 lines (``--count`` gives another number), half of them in control logic, with the table's seed and operators. It draws from the lines of the parity files (the L2 and L1 banks, the L1, the hot-row table, the operand collector, the parity log, the reload queue and the commit sequencer) whose code contains ``par_``, ``parity``, ``inject``, ``reload`` or ``conv``, and it names each row's test by its file. These rows are M47 to M52, and they do not count toward the 30.
 
 ``make mutants`` applies every row to its own copy of the tree under ``build/mutants/``, checks that the copy still elaborates, and runs the row's test, which must first pass without the fault. A row is killed when its test fails. ``make mutants ROWS="M16 M24" J=2`` runs the named rows only. The last column marks the rows that are not expected to fail their test:
 

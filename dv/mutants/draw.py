@@ -417,6 +417,7 @@ def main():
     parser.add_argument("--test", help="test that must catch the mutants (a unit without a default)")
     parser.add_argument("--top-up", action="store_true",
                         help="add rows up to the unit's share after rows were removed")
+    parser.add_argument("--count", type=int, help="rows of a line set to draw (parity)")
     parser.add_argument("--no-ci", action="store_true", help="do not add the units to CI")
     parser.add_argument("--list", action="store_true", help="show the lines of logic and shares")
     parser.add_argument("--candidates", metavar="UNIT", help="print the candidate lines of a unit")
@@ -467,7 +468,7 @@ def main():
         if unit in EXTRA:
             test = options.test
             unit_tests = {test} if test else set(EXTRA[unit]["tests"].values())
-            share = EXTRA[unit]["count"]
+            share = options.count or EXTRA[unit]["count"]
             share_control = (share + 1) // 2
         else:
             test = options.test or UNITS[unit]["test"]
