@@ -882,7 +882,7 @@ The table memory parity came after the first draw and has a draw of its own. ``p
      - Rows
      - Which
    * - Killed
-     - 31
+     - 32
      - Every row not listed below
    * - Equivalent
      - 6
@@ -891,12 +891,12 @@ The table memory parity came after the first draw and has a draw of its own. ``p
      - 2
      - M05 (intake priority that the specification leaves open), M33 (the cycle in which a retiring slot reads FREE)
    * - Surviving
-     - 2
-     - M48, M49 (parity rows, see below)
+     - 1
+     - M49 (a parity row, see below)
 
 ``make mutants ROWS="M42 M38" J=1`` killed M38 and M42 with ``top_ready_order`` (59 and 114 seconds) by the order check, each with one error and a log of about 7 KB. With M38, 28,951 of 86,875 pops were out of order and the worst passed over 20 earlier entries. With M42, 1,580 of 85,312 pops were out of order and the worst passed over 12. Both faults pass ``top_progress``, whose longest waits were 209 and 137 cycles with them, against 132 cycles without a fault. An earlier run of ``make mutants``, before the ready FIFO, killed M43 with ``top_starve_oldest`` (212 seconds) by the pop-to-issue check, with waits of 41 to 50 cycles against a limit of 38. ``make mutants ROWS=M45 MUTANT_BASELINE=build/test J=1`` killed M45 with ``top_starve_long`` (79 seconds) by the ready-wait check, taking the test's result without the fault from ``make test ONLY=top_starve_long``. A call of ``dv/mutants/run.py`` with ``--ci --rows M45 --keep``, the options of ``make mutants-ci ROWS=M45`` with the mutant's copy kept, selected the row and killed it in the same way, and its log gave the waits given in Progress. Before the ready FIFO, ``make mutants-ci ROWS=M44 J=2`` killed M44, then a slot without the cap, with ``top_starve_scarce`` (147 seconds, 285 seconds of CPU with the compile of the mutant's copy) by the stay-wait check, with a stayed thread that had not issued 4,141 cycles after its write-back. The test passed without the fault in the same run, with 250 seconds of CPU. Before M38 was added, ``make mutants-ci J=4 MUTANT_TIMEOUT=900`` passed on the shared machine in 12 minutes, with 23 rows killed, 5 equivalent and 2 waived. An earlier run with a ``MUTANT_TIMEOUT`` of 300 seconds, while about 30 jobs shared the eight cores, failed after 17 minutes: the baseline runs of ``cluster_random``, ``top_backpressure``, ``top_counters`` and ``top_regs`` took longer than the limit, so their seven rows did not run. The default is now 900 seconds.
 
-``make mutants ROWS="M47 M48 M49 M50 M51 M52" J=2`` gave the following results for the parity rows, and ``make mutants-ci ROWS="M47 M50 M51 M52" J=2`` killed the four CI rows again.
+``make mutants ROWS="M47 M48 M49 M50 M51 M52" J=2`` gave the following results for the parity rows, and ``make mutants-ci ROWS="M47 M50 M51 M52" J=2`` killed those four CI rows again.
 
 .. list-table::
    :header-rows: 1
@@ -916,7 +916,7 @@ The table memory parity came after the first draw and has a draw of its own. ``p
      - ``rtl/cluster/txd_opcoll.sv:399``
      - flip-constant
      - ``cluster_table_parity``
-     - Survived
+     - Killed by the bench's check that a class entry is not asked for again before its reload is written
    * - M49
      - ``rtl/cluster/txd_l1_bank.sv:284``
      - invert-condition
@@ -938,9 +938,7 @@ The table memory parity came after the first draw and has a draw of its own. ``p
      - ``l2_par_data_merge``
      - Killed, the bank did not report the injection armed for it
 
-The cluster testbench does not elaborate on the present tree, because it still connects the commit sequencer's slot state and sweep ports, which a per-slot reload enable (``i_reload_slot_ok``) has replaced. Every ``tb_cluster`` test therefore fails before it starts, and M48 and M49 were first run against top tests. M48 survived ``top_par_class``, ``top_par_flight`` and ``top_par_regs``, and M49 survived ``top_par_l1``, ``top_par_flight`` and ``top_par_regs``. On a copy of the tree whose cluster testbench connects the present ports, both also survived their own tests, and M49 survived ``cluster_l1_parity_bcast``.
-
-M48 keeps a lane's class reload request up after it is taken, so the cluster sends the same reload again until the entry is written. The class entries still end up correct, and no test counts the reloads. On the same copy, a check in ``tb_cluster`` that fails a class reload request for an entry whose reload is still pending passed without the fault and killed M48 in ``cluster_table_parity``. That check is not yet part of the testbench.
+M48 and M49 were first run against top tests, and survived them (M48 ``top_par_class``, ``top_par_flight`` and ``top_par_regs``, M49 ``top_par_l1``, ``top_par_flight`` and ``top_par_regs``), because the cluster testbench did not elaborate at the time. M48 keeps a lane's class reload request up after it is taken, so the cluster sends the same reload again until the entry is written. The class entries still end up correct. ``tb_cluster`` now fails a class reload request for an entry whose reload is still pending, and ``make mutants ROWS=M48 J=1`` killed M48 with ``cluster_table_parity`` (510 seconds), so M48 runs in ``make mutants-ci``.
 
 M49 changes what happens when an L1 parity error cannot convert the line. A step whose error finds every MSHR busy is parked on the MSHR of the line's last fill instead of returning as a loser, and a step that should join a conversion already in progress returns as a loser instead. No test injects an L1 parity error while every MSHR is busy. Two trial variants of ``cluster_l1_parity``, one with the MSHR-full load of ``cluster_mshr_full`` and one with L2 latencies of 100 to 200 cycles, failed without the fault (no injection was made, or an injected word was never read back), so neither became a test.
 

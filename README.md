@@ -177,7 +177,7 @@ In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`
 
 The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,242,436, 344,636, 9,497, 1,680 and 22 times, and in that of `la_progress_full` 1,032,852, 181,794, 6,063, 876 and 64 times, with none longer. Both were run with the window prefetch. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
-`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 20 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`); the rest of `make formal-ci` was not rerun since. The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 41 deliberate test bugs of the mutant table, 31 are killed by their tests, 6 are proved equivalent with eqy (M10, M16, M23, M30, M32, M46), and 2 are waived with their reasons (M05, M33). Two of the six rows drawn from the table parity logic survive their tests (M48 and M49, see the Mutants section of the verification document). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
+`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 20 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`); the rest of `make formal-ci` was not rerun since. The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 41 deliberate test bugs of the mutant table, 32 are killed by their tests, 6 are proved equivalent with eqy (M10, M16, M23, M30, M32, M46), and 2 are waived with their reasons (M05, M33). One of the six rows drawn from the table parity logic survives its test (M49, see the Mutants section of the verification document). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
 
 ## Known issues
 
@@ -185,6 +185,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 
 - Lane utilization is missed on the inline top: `top_utilization_full` gives 69.8% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.9%. The window prefetch raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports, and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. More window bandwidth (a port that is not blocked by a higher-ranked request that is itself not granted, or more ports) is the next step, and it lies in the payload buffer and the window fetch ports.
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
+- Mutant M49 survives `cluster_l1_parity`: with the fault, an L1 parity error that finds every MSHR busy parks its step on the MSHR of the line's last fill instead of returning it as a loser. No test yet injects an L1 parity error while every MSHR is busy, and it is neither killed nor proved equivalent.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.61 useful steps per cycle, 43.2% and 41.2% of the issue slots useful in the last run of `make test ONLY="top_throughput top_utilization top_utilization_mix"`).
 - Neither top meets the 2,500 ps clock in the layout estimate of `make synth`, on one-level wire paths into and out of the transition pipeline. Both tops were synthesized from the same RTL. The inline top misses by 64 ps on the hot-row arbiter's served lanes into the pipeline (`lane_served_r` to `i_hot_served`), by 19 ps on the MSHR wake register out of it (`wake_r` to `o_wake`) and by 14 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`). The lookaside top misses on the same three paths, by 26, 17 and 14 ps. An earlier synthesis of the inline top on the merged build, before the MSHR block took the L2's port-open flag into a flop of its own, missed by 92 ps on that flag (`init_done_r` to `i_l2_req_open`). The per-unit border report of the results files times every border bit over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -632 ps on the operand collector's border), and the layout estimate is the figure to meet. The routable register-file tiles that replaced `fakeregfile_128x64` raise the macro count of the inline top from 8,052 to 15,852 and its macro area from 1.71 to 2.21 mm2, and the L2 grows from 98,091 to 120,933 flops with its input and response queues (`syn/results_txd_*.txt` list each unit before and after). `make synth-unit-txd_cluster SYNTH_THREADS=2` synthesizes one cluster alone with its transition pipeline built apart, as the tops build it. Before the wake register moved into each lane's write-back it missed by 20.5 ps on the wake path (`wake_r` to `o_wake`). With each lane's wake register held only in its write-back and one error flop shared by all lanes, the cluster missed by 33.3 ps on that flop's wire to the lanes' wakes (`wake_err_r` to `o_wake_load_wake`). With a copy of the error flag in each lane's MSHR waiter list, the cluster has 240,774 flops, every wake path meets, and the layout estimate misses by 7.4 ps on the class from the operand collectors into the pipeline (`o_issue_cls` to `i_issue_cls`), by 5.0 ps on the collector's wake operands (`rdata_r` to `o_wake_last_byte`), by 2.9 ps on the hot-row valid flags out of the pipeline (`hot_r` to `o_hot_valid`) and by 1.6 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`). The hot-row paths into the pipeline (`lane_served_r` to `i_hot_served` and `hot_desc_r` to `i_hot_desc`) meet there, so they miss only at the scale of the whole top. Neither top has been synthesized since the wake register moved.
 - The cluster and the L2 are not laid out to the end. Each parent is synthesized around its blocks (103,673 cells for the cluster and 106,449 for the L2) and places them. With blocks routed up to M7, the parent's power grid stopped with PDN-0006, because the block's VDD straps on M6 lie under the obstruction that its abstract puts on all of M7. The blocks now leave M7 to their parent. The L2 then passed its power grid around banks laid out that way, with a setup slack of -271 ps after the clock tree, but its global route ended with congestion, about 897,000 tracks over capacity, because the 10 um gaps between the banks leave no room for the L2's own wiring. The banks need wider spacing, or pins only on the sides that face the L2's queues. The cluster was not laid out again after the change. `txd_opcoll` and `txd_xpipe` pass alone only as laid out up to M7, and have not been laid out again up to M6.
