@@ -124,7 +124,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 
 | Figure | Result | Target | Build | Measured by |
 |---|---|---|---|---|
-| Throughput, 32K-state groups, 200-cycle DRAM | 63.82 useful steps per cycle (102.1 Gb/s) | 62.5 steps per cycle | full size | `make test ONLY=top_throughput_full TEST_TIMEOUT=5400` |
+| Throughput, 32K-state groups, 200-cycle DRAM | 64.44 useful steps per cycle (103.1 Gb/s) | 62.5 steps per cycle | full size | `make test ONLY=top_throughput_full TEST_TIMEOUT=5400` |
 | Throughput on the lookaside top, 200-cycle host memory | 65.90 useful steps per cycle (105.4 Gb/s), 1,789 s of CPU | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=5400` |
 | Lane utilization, regex tables that fit in L1 | 69.8% of issue slots useful (89.38 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
 | The same with 8 groups mixed | 69.9% (89.48 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
@@ -154,7 +154,7 @@ The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 i
 
 In `top_utilization_full` the slots split into 69.8% stepped, 3.4% lost a bank, 3.9% empty beside a ready thread, 16.0% empty because the lane's thread is in another warp, 5.0% waiting for a window, 1.6% finished and not yet freed, and 0.3% with no warp issued. A thread steps every 8.8 cycles with 6.40 threads resident per lane (5.66 to 7.29, standard deviation 0.68), 94.5% of the steps are served by the hot-row table, and the input is held 27.3% of the cycles because the payload buffer is full. Of the window ends in the measuring window, 139,062 stepped on in the slot into a prefetched window, 17,491 found the next window landed after the step's issue and went back to the ready FIFO, and 396,003 waited for their window, 35.2 cycles on average. A thread's first window took 80.3 cycles on average. The window ports took 5.64 windows per cycle, and a window landed 4.4 cycles after its port took it, so the waits are spent before a port takes the request, while the other lanes of the port are served. At one window per 16 steps, 5.64 windows per cycle carry 90.2 steps per cycle, so the window fetch bandwidth of the payload buffer, and not the prefetch or the scheduler, now bounds the figure. In `top_utilization_mix_full` 69.6% of the slots stepped and 0.3% missed in the L1, 16.1% are empty because the lane's thread is in another warp, 4.9% lost a bank, 4.2% are empty beside a ready thread and 3.0% wait for a window, with 6.38 threads resident per lane (5.78 to 6.99), 5.65 windows fetched per cycle and the input held 27.5% of the cycles. Before the window prefetch, the same tests gave 69.3% and 69.0%, with 5.6% and 4.6% of the slots waiting for a window. The accounting counts a slot as waiting for a window only when every resident thread of its lane has stepped to the end of its window and waits, so a prefetch in flight for a thread that still steps is not counted.
 
-In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`) the payload buffer holds 76.8% of its pages in scan, 22.6% pending behind a segment of the same flow, 0.5% waiting for a thread and 0.1% being written, with 1.9 of its 2,048 pages free on average. That is 511.5 KiB of payload on average and 512 KiB at most. No page waits for its release once scanned, because the lookaside top frees each page as soon as every group's thread has moved past it. The page monitor counts each page from its pop off the free list, and in every cycle of the run it found the states adding up to the pages taken, none of them negative, and the pages taken and the ingress free count making up the buffer. The test's own figure of payload held in the block, 672.2 KiB on average, counts a segment's payload from its DMA read to the write of its segment record, and so includes payload whose pages have already been freed.
+In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`) the payload buffer holds 76.7% of its pages in scan, 22.6% pending behind a segment of the same flow, 0.5% waiting for a thread and 0.1% being written, with 1.9 of its 2,048 pages free on average. That is 511.5 KiB of payload on average and 512 KiB at most. No page waits for its release once scanned, because the lookaside top frees each page as soon as every group's thread has moved past it. The window ports of this run had a request offered in every port cycle and took one in 74.3% of them, so 29,672 window ends stepped on in the slot and 548,986 waited, 62.6 cycles on average. In `top_throughput_full`, where the ports took a request in 50.8% of their cycles, all 398,366 window ends stepped on in the slot. The page monitor counts each page from its pop off the free list, and in every cycle of the run it found the states adding up to the pages taken, none of them negative, and the pages taken and the ingress free count making up the buffer. The test's own figure of payload held in the block, 671.2 KiB on average, counts a segment's payload from its DMA read to the write of its segment record, and so includes payload whose pages have already been freed.
 
 The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,242,436, 344,636, 9,497, 1,680 and 22 times, and in that of `la_progress_full` 1,032,852, 181,794, 6,063, 876 and 64 times, with none longer. Both were run with the window prefetch. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
@@ -175,4 +175,4 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
 - The lookaside payload player loses one cycle per segment whose payload address is not 64-byte aligned.
 - `dv/run_tests.py` stops with a Python traceback instead of an error line when its simulator command is empty, and two tests of one build image that run at once share one simulator cache folder, so the later run can overwrite the cache file that the earlier one wrote.
-- The lookaside tests print the payload held in the block from each segment's DMA read to its segment record, so the figure passes the buffer's 512 KiB (672 KiB in `la_utilization_full`) although the buffer holds at most 512 KiB.
+- The lookaside tests print the payload held in the block from each segment's DMA read to its segment record, so the figure passes the buffer's 512 KiB (671 KiB in `la_utilization_full`) although the buffer holds at most 512 KiB.
