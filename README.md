@@ -128,7 +128,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Throughput on the lookaside top, 200-cycle host memory | 65.90 useful steps per cycle (105.4 Gb/s), 1,789 s of CPU | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=5400` |
 | Lane utilization, regex tables that fit in L1 | 69.8% of issue slots useful (89.38 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
 | The same with 8 groups mixed | 69.9% (89.48 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
-| Lane utilization on the lookaside top | 73.5% of issue slots useful (94.10 steps per cycle), and 73.5% with 8 groups mixed (94.14 steps per cycle, payload in at 49.9 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
+| Lane utilization on the lookaside top | 73.6% of issue slots useful (94.25 steps per cycle), and 73.6% with 8 groups mixed (94.24 steps per cycle, payload in at 50.05 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
 | Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 76 cycles (mean 5.7) over a 100,000-cycle window with 32.0 threads resident per lane, and 89 cycles (mean 5.4) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
 | The same on one cluster, 32 threads resident per lane | 137 cycles (mean 22.7), and 126 cycles (mean 27.6) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | 1 cluster, 512 pages | `make test ONLY="top_progress la_progress"` |
 | Issue of a popped thread, oldest-first bound of 8 cycles | 11 cycles at most after its pop into a slot or join entry | bound plus 30 cycles | 1 cluster | `make test ONLY=top_starve_oldest` |
@@ -152,7 +152,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 
 The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 48.0% stepped, 1.9% missed in the L1, 9.1% lost a bank, 9.1% empty beside a ready thread, 24.6% empty because the lane's thread is in another warp, 6.2% parked on a miss, 1.2% otherwise. A thread steps every 11.7 cycles, with 6.43 threads resident per lane (lane means from 5.83 to 7.07, standard deviation 0.54). The L2 takes 1.99 lookups per cycle, of which 93.8% hit, 0.2% merge into a pending read and 6.0% miss, and the DRAM reads 0.0019 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 48.7 cycles: 3.4 waiting for the L2 request, 40.3 in the L2 (5.8 to enter the bank, 17.9 in it, 16.6 back to the fill) and 5.0 from the fill to the wake. One answered by DRAM takes 248.1 cycles (2.9, 240.2 and 5.0). The L1 MSHRs are 28.9 of 32 open on average, 2.19 of them not yet sent. The payload buffer holds 87.9% of its pages in scan and 11.2% pending behind a segment of the same flow, and the input is held 47.9% of the cycles.
 
-In `top_utilization_full` the slots split into 69.8% stepped, 3.4% lost a bank, 3.9% empty beside a ready thread, 16.0% empty because the lane's thread is in another warp, 5.0% waiting for a window, 1.6% finished and not yet freed, and 0.3% with no warp issued. A thread steps every 8.8 cycles with 6.40 threads resident per lane (5.66 to 7.29, standard deviation 0.68), 94.5% of the steps are served by the hot-row table, and the input is held 27.3% of the cycles because the payload buffer is full. Of the window ends in the measuring window, 139,062 stepped on in the slot into a prefetched window, 17,491 found the next window landed after the step's issue and went back to the ready FIFO, and 396,003 waited for their window, 35.2 cycles on average. A thread's first window took 80.3 cycles on average. The window ports took 5.64 windows per cycle, and a window landed 4.4 cycles after its port took it, so the waits are spent before a port takes the request, while the other lanes of the port are served. At one window per 16 steps, 5.64 windows per cycle carry 90.2 steps per cycle, so the window fetch bandwidth of the payload buffer, and not the prefetch or the scheduler, now bounds the figure. In `top_utilization_mix_full` 69.6% of the slots stepped and 0.3% missed in the L1, 16.1% are empty because the lane's thread is in another warp, 4.9% lost a bank, 4.2% are empty beside a ready thread and 3.0% wait for a window, with 6.38 threads resident per lane (5.78 to 6.99), 5.65 windows fetched per cycle and the input held 27.5% of the cycles. Before the window prefetch, the same tests gave 69.3% and 69.0%, with 5.6% and 4.6% of the slots waiting for a window. The accounting counts a slot as waiting for a window only when every resident thread of its lane has stepped to the end of its window and waits, so a prefetch in flight for a thread that still steps is not counted.
+In `top_utilization_full` the slots split into 69.8% stepped, 3.4% lost a bank, 3.9% empty beside a ready thread, 16.0% empty because the lane's thread is in another warp, 5.0% waiting for a window, 1.6% finished and not yet freed, and 0.3% with no warp issued. A thread steps every 8.8 cycles with 6.40 threads resident per lane (5.66 to 7.29, standard deviation 0.68), 94.5% of the steps are served by the hot-row table, and the input is held 27.3% of the cycles because the payload buffer is full. Of the window ends in the measuring window, 139,062 stepped on in the slot into a prefetched window, 17,491 found the next window landed after the step's issue and went back to the ready FIFO, and 396,003 waited for their window, 35.2 cycles on average. A thread's first window took 80.3 cycles on average. The window ports took 5.64 windows per cycle. Each of the eight ports had a request offered in every cycle and the payload buffer took one in 70.5% of them, and a window landed 4.4 cycles after its port took it, so the waits are spent before a port takes the request, while the other lanes of the port are served. At one window per 16 steps, 5.64 windows per cycle carry 90.2 steps per cycle, so the window fetch bandwidth of the payload buffer, and not the prefetch or the scheduler, now bounds the figure. In `top_utilization_mix_full` 69.6% of the slots stepped and 0.3% missed in the L1, 16.1% are empty because the lane's thread is in another warp, 4.9% lost a bank, 4.2% are empty beside a ready thread and 3.0% wait for a window, with 6.38 threads resident per lane (5.78 to 6.99), 5.65 windows fetched per cycle and the input held 27.5% of the cycles. Before the window prefetch, the same tests gave 69.3% and 69.0%, with 5.6% and 4.6% of the slots waiting for a window. The accounting counts a slot as waiting for a window only when every resident thread of its lane has stepped to the end of its window and waits, so a prefetch in flight for a thread that still steps is not counted.
 
 In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`) the payload buffer holds 76.7% of its pages in scan, 22.6% pending behind a segment of the same flow, 0.5% waiting for a thread and 0.1% being written, with 1.9 of its 2,048 pages free on average. That is 511.5 KiB of payload on average and 512 KiB at most. No page waits for its release once scanned, because the lookaside top frees each page as soon as every group's thread has moved past it. The window ports of this run had a request offered in every port cycle and took one in 74.3% of them, so 29,672 window ends stepped on in the slot and 548,986 waited, 62.6 cycles on average. In `top_throughput_full`, where the ports took a request in 50.8% of their cycles, all 398,366 window ends stepped on in the slot. The page monitor counts each page from its pop off the free list, and in every cycle of the run it found the states adding up to the pages taken, none of them negative, and the pages taken and the ingress free count making up the buffer. The test's own figure of payload held in the block, 671.2 KiB on average, counts a segment's payload from its DMA read to the write of its segment record, and so includes payload whose pages have already been freed.
 
@@ -164,7 +164,7 @@ The progress tests time every thread from the cycle it enters its lane's ready F
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
-- Lane utilization is missed on the inline top: `top_utilization_full` gives 69.8% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.9%. The window prefetch raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports, and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. More window bandwidth (a port that is not blocked by a higher-ranked request that is itself not granted, or more ports) is the next step, and it lies in the payload buffer and the window fetch ports.
+- Lane utilization is missed on the inline top: `top_utilization_full` gives 69.8% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.9%. The window prefetch raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports (70.5% of the port cycles, with a request offered in every one), and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. More window bandwidth (a port that is not blocked by a higher-ranked request that is itself not granted, or more ports) is the next step, and it lies in the payload buffer and the window fetch ports.
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.61 useful steps per cycle, 43.2% and 41.2% of the issue slots useful in the last run of `make test ONLY="top_throughput top_utilization top_utilization_mix"`).
 - Neither top meets the 2,500 ps clock in the layout estimate of `make synth`, on one-level wire paths into and out of the transition pipeline. Both tops were synthesized from the same RTL. The inline top misses by 64 ps on the hot-row arbiter's served lanes into the pipeline (`lane_served_r` to `i_hot_served`), by 19 ps on the MSHR wake register out of it (`wake_r` to `o_wake`) and by 14 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`). The lookaside top misses on the same three paths, by 26, 17 and 14 ps. An earlier synthesis of the inline top on the merged build, before the MSHR block took the L2's port-open flag into a flop of its own, missed by 92 ps on that flag (`init_done_r` to `i_l2_req_open`). The per-unit border report of the results files times every border bit over the whole netlist before buffering, so it overstates misses on nets with a large fan-out (down to -632 ps on the operand collector's border), and the layout estimate is the figure to meet. The routable register-file tiles that replaced `fakeregfile_128x64` raise the macro count of the inline top from 8,052 to 15,852 and its macro area from 1.71 to 2.21 mm2, and the L2 grows from 98,091 to 120,933 flops with its input and response queues (`syn/results_txd_*.txt` list each unit before and after). `make synth-unit-txd_cluster SYNTH_THREADS=2` synthesizes one cluster alone with its transition pipeline built apart, as the tops build it. Before the wake register moved into each lane's write-back it missed by 20.5 ps on the wake path (`wake_r` to `o_wake`). With each lane's wake register held only in its write-back and one error flop shared by all lanes, the cluster missed by 33.3 ps on that flop's wire to the lanes' wakes (`wake_err_r` to `o_wake_load_wake`). With a copy of the error flag in each lane's MSHR waiter list, the cluster has 240,774 flops, every wake path meets, and the layout estimate misses by 7.4 ps on the class from the operand collectors into the pipeline (`o_issue_cls` to `i_issue_cls`), by 5.0 ps on the collector's wake operands (`rdata_r` to `o_wake_last_byte`), by 2.9 ps on the hot-row valid flags out of the pipeline (`hot_r` to `o_hot_valid`) and by 1.6 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`). The hot-row paths into the pipeline (`lane_served_r` to `i_hot_served` and `hot_desc_r` to `i_hot_desc`) meet there, so they miss only at the scale of the whole top. Neither top has been synthesized since the wake register moved.
