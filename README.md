@@ -152,7 +152,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 
 The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 48.0% stepped, 1.9% missed in the L1, 9.1% lost a bank, 9.1% empty beside a ready thread, 24.6% empty because the lane's thread is in another warp, 6.2% parked on a miss, 1.2% otherwise. A thread steps every 11.7 cycles, with 6.43 threads resident per lane (lane means from 5.83 to 7.07, standard deviation 0.54). The L2 takes 1.99 lookups per cycle, of which 93.8% hit, 0.2% merge into a pending read and 6.0% miss, and the DRAM reads 0.0019 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 48.7 cycles: 3.4 waiting for the L2 request, 40.3 in the L2 (5.8 to enter the bank, 17.9 in it, 16.6 back to the fill) and 5.0 from the fill to the wake. One answered by DRAM takes 248.1 cycles (2.9, 240.2 and 5.0). The L1 MSHRs are 28.9 of 32 open on average, 2.19 of them not yet sent. The payload buffer holds 87.9% of its pages in scan and 11.2% pending behind a segment of the same flow, and the input is held 47.9% of the cycles.
 
-In `top_utilization_full` the slots split into 69.8% stepped, 3.4% lost a bank, 3.9% empty beside a ready thread, 16.0% empty because the lane's thread is in another warp, 5.0% waiting for a window, 1.6% finished and not yet freed, and 0.3% with no warp issued. A thread steps every 8.8 cycles with 6.40 threads resident per lane (5.66 to 7.29, standard deviation 0.68), 94.5% of the steps are served by the hot-row table, and the input is held 27.3% of the cycles because the payload buffer is full. Of the window ends in the measuring window, 139,062 stepped on in the slot into a prefetched window, 17,491 found the next window landed after the step's issue and went back to the ready FIFO, and 396,003 waited for their window, 35.2 cycles on average. A thread's first window took 80.3 cycles on average. The window ports took 5.64 windows per cycle. Each of the eight ports had a request offered in every cycle and the payload buffer took one in 70.5% of them, and a window landed 4.4 cycles after its port took it, so the waits are spent before a port takes the request, while the other lanes of the port are served. At one window per 16 steps, 5.64 windows per cycle carry 90.2 steps per cycle, so the window fetch bandwidth of the payload buffer, and not the prefetch or the scheduler, now bounds the figure. In `top_utilization_mix_full` 69.6% of the slots stepped and 0.3% missed in the L1, 16.1% are empty because the lane's thread is in another warp, 4.9% lost a bank, 4.2% are empty beside a ready thread and 3.0% wait for a window, with 6.38 threads resident per lane (5.78 to 6.99), 5.65 windows fetched per cycle and the input held 27.5% of the cycles. Before the window prefetch, the same tests gave 69.3% and 69.0%, with 5.6% and 4.6% of the slots waiting for a window. The accounting counts a slot as waiting for a window only when every resident thread of its lane has stepped to the end of its window and waits, so a prefetch in flight for a thread that still steps is not counted.
+In `top_utilization_full` the slots split into 69.8% stepped, 3.4% lost a bank, 3.9% empty beside a ready thread, 16.0% empty because the lane's thread is in another warp, 5.0% waiting for a window, 1.6% finished and not yet freed, and 0.3% with no warp issued. A thread steps every 8.8 cycles with 6.40 threads resident per lane (5.66 to 7.29, standard deviation 0.68), 94.5% of the steps are served by the hot-row table, and the input is held 27.3% of the cycles because the payload buffer is full. Of the window ends in the measuring window, 139,062 stepped on in the slot into a prefetched window, 17,491 found the next window landed after the step's issue and went back to the ready FIFO, and 396,003 waited for their window, 35.2 cycles on average. A thread's first window took 80.3 cycles on average. The window ports took 5.64 windows per cycle. Each of the eight ports had a request offered in every cycle and the payload buffer took one in 70.5% of them, and a window landed 4.4 cycles after its port took it, so the waits are spent before a port takes the request, while the other lanes of the port are served. At one window per 16 steps, 5.64 windows per cycle carry 90.2 steps per cycle, so the window fetch bandwidth of the payload buffer, and not the prefetch or the scheduler, now bounds the figure. In `top_utilization_mix_full` 69.6% of the slots stepped and 0.3% missed in the L1, 16.1% are empty because the lane's thread is in another warp, 4.9% lost a bank, 4.2% are empty beside a ready thread and 3.0% wait for a window, with 6.38 threads resident per lane (5.78 to 6.99), 5.65 windows fetched per cycle and the input held 27.5% of the cycles. Before the window prefetch, the same tests gave 69.3% and 69.0%, and 5.6% of the slots of `top_utilization_full` waited for a window. The accounting counts a slot as waiting for a window only when every resident thread of its lane has stepped to the end of its window and waits, so a prefetch in flight for a thread that still steps is not counted.
 
 In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`) the payload buffer holds 76.7% of its pages in scan, 22.6% pending behind a segment of the same flow, 0.5% waiting for a thread and 0.1% being written, with 1.9 of its 2,048 pages free on average. That is 511.5 KiB of payload on average and 512 KiB at most. No page waits for its release once scanned, because the lookaside top frees each page as soon as every group's thread has moved past it. The window ports of this run had a request offered in every port cycle and took one in 74.3% of them, so 29,672 window ends stepped on in the slot and 548,986 waited, 62.6 cycles on average. In `top_throughput_full`, where the ports took a request in 50.8% of their cycles, all 398,366 window ends stepped on in the slot. The page monitor counts each page from its pop off the free list, and in every cycle of the run it found the states adding up to the pages taken, none of them negative, and the pages taken and the ingress free count making up the buffer. The test's own figure of payload held in the block, 671.2 KiB on average, counts a segment's payload from its DMA read to the write of its segment record, and so includes payload whose pages have already been freed.
 
