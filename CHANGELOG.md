@@ -1,11 +1,15 @@
 # Change log
 
-## 1.1 (Unreleased)
+## 1.1 (2026-12-22)
 
 - Even parity on every on-chip RAM that holds a copy of the rule tables: the L1 data RAMs, the hot-row table, the class RAMs and the L2 tag and data RAMs. An error is corrected by reading the tables again, through an L1 miss, an L2 replay or a reload of the hot row or class entry by the commit sequencer. A class entry that fails again after its reload is handled as a table error.
 - New registers: PAR_CAPTURE and PAR_INJECT at 0x0050 and 0x0054, the parity counters PCNT at 0x0300, STATUS.reload_busy (bit 11) and the parity interrupt (INT_STATUS and INT_ENABLE bit 12). The C header `sw/txd_regs.h` has the new names.
 - A RETIRING slot now also waits for its parity reloads before it becomes FREE.
 - The control unit testbench `tb_ctrl`, and parity tests in the cluster, L2 and top-level benches.
+- A window prefetch in the operand collector: each thread's next window is fetched into a second bank, so a thread steps into it without leaving its slot.
+- The hot-row descriptors and the served flags are registered inside the transition pipeline, to shorten the wires across its border.
+- The test runner gives each parallel run its own simulator cache folder, and the mutant table has 30 drawn rows and six more drawn over the parity logic.
+- Layouts of the reduced build's units alone, among them the lookaside units, and the whole block again with the router's remedies for congestion.
 
 ## 1.0 (2026-12-22)
 

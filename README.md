@@ -28,7 +28,7 @@ Texoma-DFA is a multithreaded DFA regular-expression scan engine for a 100 Gb/s 
 
 ## Release
 
-This is release 1.0 of Texoma-DFA (see `CHANGELOG.md`). Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Both tops meet the throughput target at full size, the lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses lane utilization on the inline top (69.3% against 70%), the 2,500 ps clock in the synthesis of both tops (by 34 and 26 ps in their last finished runs), and a finished layout of the whole reduced block, whose global routing ends with congestion.
+This is release 1.1 of Texoma-DFA (see `CHANGELOG.md`), which adds even parity on every on-chip RAM that holds a copy of the rule tables to release 1.0. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Both tops meet the throughput target at full size, the lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses lane utilization on the inline top (69.8% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
 
 ## Features
 
@@ -130,7 +130,7 @@ A unit too large for one layout is split along its own hierarchy. Its blocks are
 
 ## Results
 
-Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The full-size target and progress figures below were measured on the present build, with first-in first-out ready queues in the lanes and the traffic generator's present random stream.
+Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The full-size target and progress figures below were measured on the build with the window prefetch, before the registers at the pipeline border and the table memory parity were merged into it. Neither adds a cycle to a step that finds no parity error, and the full-size runs were not repeated on the merged tree.
 
 | Figure | Result | Target | Build | Measured by |
 |---|---|---|---|---|
