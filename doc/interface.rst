@@ -113,7 +113,7 @@ One AXI4-Stream packet is one segment of one flow. A flow is a TCP connection as
      - Service class, indexes the profile table when the flow starts
    * - [26]
      - flow_start
-     - The segment starts a new flow with this ID
+     - The segment starts a new flow with this ID. A live flow with this ID is ended first, and its slot's flow count drops
    * - [27]
      - flow_end
      - The flow ends after this segment
@@ -157,10 +157,10 @@ Every accepted packet leaves on the packet output exactly once, after its scan a
      - The packet was malformed and was not scanned
    * - [55:40]
      - epoch
-     - Epoch of the rule set that scanned the segment
+     - Epoch of the slot given in the slot field
    * - [56]
      - slot
-     - Version slot that scanned the segment
+     - The slot that the flow is bound to for the segment, and its epoch, whether the segment is scanned or not. A segment released unscanned because its context set is held by write errors carries the active slot
    * - [63:57]
      - 
      - Zero
@@ -210,8 +210,8 @@ Ordering
 The following orders hold, and no other order is promised.
 
 * Segments of one flow are scanned one at a time in arrival order, and released in arrival order. A flow's next segment never starts before every group of the previous one has finished.
-* Events of one flow leave in nondecreasing (segment, seg_offset) order. Among events with the same key, the group that comes first in the flow's profile entry leaves first, and the rule IDs of one accepting state leave in the order of its match list.
-* Every event of a segment leaves no later than the first beat of that segment's packet. The two outputs are independent streams, so an event may leave after later packets of other flows.
+* Events of one flow leave in nondecreasing (segment, seg_offset) order. Among events with the same key, the group position that comes first in the flow's profile entry leaves first, and the rule IDs of one accepting state leave in the order of its match list.
+* Every event of a segment leaves no later than the first beat of that segment's packet. The two outputs are independent streams, so an event may leave after later packets of other flows. A stalled packet output does not stop the event stream, and a stalled event output holds only the packets of segments whose events have not all left.
 * Events and packets of different flows have no order between them.
 
 Each group's DFA state at the end of a segment is its start state for the flow's next segment, so a match can straddle segments.
@@ -253,7 +253,7 @@ Each group has a map of 256 bytes, aligned to 64 bytes. Byte *b* of the map hold
 Match records
 ~~~~~~~~~~~~~
 
-The record of an accepting state *s* is the 32-bit word at ``match_base + 4s``. If the entry's list bit is 0, the rule ID is record[15:0]. If it is 1, record[31:24] is a count and record[23:0] is an even byte offset, and the rule IDs are ``count`` 16-bit words at ``match_base`` plus that offset. A count of zero gives no event.
+The record of an accepting state *s* is the 32-bit word at ``match_base + 4s``. If the entry's list bit is 0, the rule ID is record[15:0]. If it is 1, record[31:24] is a count and record[23:0] is an even byte offset, and the rule IDs are ``count`` 16-bit words at ``match_base`` plus that offset. A count of zero gives no event. Rule IDs are 0 to 0xFFFE. 0xFFFF marks a record that could not be read and must not appear in a match record or list.
 
 Flow contexts
 ~~~~~~~~~~~~~
@@ -293,7 +293,7 @@ The block keeps one 32-byte context per flow at ``CTX_BASE + 32 * flow_id``. The
 Registers
 ---------
 
-Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are ignored and byte strobes are honoured. A read of an unmapped address, a write to a read-only register and every refused write return SLVERR and set INT_STATUS.reg_err. A refused write has no effect.
+Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are ignored and byte strobes are honoured. A read or write of an unmapped address, a write to a read-only register and every refused write return SLVERR and set INT_STATUS.reg_err. A refused write has no effect.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -333,7 +333,7 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - COMMIT
      - WO
      - 
-     - [0] slot to commit
+     - [0] slot to commit. Reads as 0
    * - 0x0018
      - INT_STATUS
      - RW1C
@@ -358,7 +358,7 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - CTX_BASE_LO
      - RW
      - 0
-     - Context array base [31:0], writable before the first COMMIT only
+     - Context array base [31:6], bits [5:0] read as zero, writable before the first COMMIT only
    * - 0x002C
      - CTX_BASE_HI
      - RW
@@ -368,7 +368,7 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - CTX_FLOWS
      - RW
      - 20
-     - [4:0] log2 of the number of contexts, 1 to 20, writable before the first COMMIT only, a larger value is refused
+     - [4:0] log2 of the number of contexts, 1 to 20, writable before the first COMMIT only, a larger value is refused and 0 must not be written
    * - 0x0034
      - ERR_FLOW
      - RO
@@ -378,7 +378,7 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - FLOW_ADJ
      - WO
      - 
-     - [0] slot: subtract one from that slot's bound-flow count, refused when the count is zero
+     - [0] slot: subtract one from that slot's bound-flow count, refused when the count is zero. Reads as 0
    * - 0x0040
      - SLOT0_FLOWS
      - RO
@@ -517,13 +517,13 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - Fields
    * - 0x00
      - TBL_BASE_LO
-     - Table base [31:0]
+     - Table base [31:2], bits [1:0] read as zero
    * - 0x04
      - TBL_BASE_HI
      - [7:0] table base [39:32]
    * - 0x08
      - TBL_CFG
-     - [4:0] state_bits, 1 to 24; [10:8] row_shift, 0 to 6; [21:16] bank hash of the table base, read-only
+     - [4:0] state_bits, 1 to 24; [10:8] row_shift, 0 to 6; [21:16] L1 bank of the line that holds the table base (see Memory kinds and words), read-only. A slot must not be committed with other values
    * - 0x0C
      - START_STATE
      - [23:0] start state
@@ -535,7 +535,7 @@ Registers are 32 bits wide at 32-bit aligned addresses, address bits [1:0] are i
      - [7:0] class map address [39:32]
    * - 0x18
      - MATCH_BASE_LO
-     - Match record base [31:0]
+     - Match record base [31:2], bits [1:0] read as zero
    * - 0x1C
      - MATCH_BASE_HI
      - [7:0] match record base [39:32]
@@ -550,7 +550,7 @@ Each cluster keeps two rows of every group of both slots in its hot-row table: t
 
 The word of class *c* in a row is in hot-row bank ``c ^ key``. Lanes that ask for different words in one bank in the same cycle are served one at a time, so give rows whose dominant classes often meet in one cycle keys that keep those classes apart. The reset keys are different for every row of one slot, even in slot 0 and odd in slot 1, so classes 0 and 1 of all the rows of one slot are in different banks.
 
-A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 1, [11:8] group 2, [15:12] group 3 and [18:16] the count, 0 to 4. A write with a count above 4 is refused. A flow whose profile count is 0 is not scanned, and its packets are released in order with no events.
+A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 1, [11:8] group 2, [15:12] group 3 and [18:16] the count, 0 to 4. A write with a count above 4 is refused. A flow whose profile count is 0 is not scanned, and its packets are released in order with no events. A group may be named more than once. Each position is then walked and reported as a group of its own, and events with the same key leave in position order.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -600,7 +600,7 @@ A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 
    * - 20
      - Context cache misses
    * - 21
-     - Context write-backs
+     - Context write-backs: context writes after the clear, failed ones included
    * - 22
      - Flows moved to a new rule set
    * - 23
@@ -644,7 +644,7 @@ Each of CNT[4] to CNT[8], CNT[19], CNT[24] and CNT[27] is the sum over the clust
 
 An event appears in its counter at most 8 cycles after it happens. The sums pass through a registered adder tree, so a summed counter trails the cluster counters that it adds up by 2 cycles. When the block has had no traffic for 64 cycles, every counter is exact and each sum equals its parts. CNT[28] has a fixed lag, so the difference of two reads is the number of cycles between the two samples.
 
-A step is a hot-row hit when its state is the start state of its group, or the group's HOT_STATE while HOT_STATE.valid is set, and its class is below the row size (2^row_shift). A class at or above the row size is a table error and is never a hit. A hit is counted once per step, when the step completes. A step that loses a hot-row bank conflict, or that the table serves but that is taken back for want of a match pool entry or a queue place, is counted in CNT[7] and becomes a hit when it completes on a later issue. A hit whose next state is beyond the group's state bits is still a hit, and it is counted in CNT[12] and not in CNT[4]. Steps completed by an MSHR wake-up are never hits.
+A step is a hot-row hit when its state is the start state of its group, or the group's HOT_STATE while HOT_STATE.valid is set, and its class is below the row size (2^row_shift). A class at or above the row size is a table error and is never a hit. A hit is counted once per step, when the step completes. A step that loses a hot-row bank conflict, or that the table serves but that is taken back for want of a match pool entry or a queue place, is counted in CNT[7] and becomes a hit when it completes on a later issue. A hit whose next state is beyond the group's state bits is still a hit, and it is counted in CNT[12] and not in CNT[4]. Steps completed by an MSHR wake-up are never hits. A step of a row that is marked invalid after a parity error is served by the L1 and is not a hit.
 
 Loading a rule set
 ------------------
@@ -661,7 +661,7 @@ A hot row is read from the lines that hold its first 2^row_shift entries: one li
 
 If a read of a class map or of a hot-row line returns an error, the COMMIT fails: the slot returns to FREE, the previously active slot stays active, EPOCH is unchanged, STATUS.commit_err is set and commit_fail is raised. A COMMIT of a slot that is not FREE, or while a COMMIT is in progress, is refused with SLVERR and STATUS.commit_err.
 
-New flows bind to the active slot. When a segment of a flow bound to the other slot starts and the flow has passed BYTE_LIMIT bytes since it was bound, the flow moves to the active slot: its groups are taken from the active slot's profile for its service class, every group restarts at its start state, the count restarts at zero, and every event and the verdict of that segment carry the rescan flag. A segment runs under one slot from its start to its release.
+New flows bind to the active slot. When a segment of a flow bound to the other slot starts and the flow has received at least BYTE_LIMIT bytes since it was bound, the flow moves to the active slot: its groups are taken from the active slot's profile for its service class, every group restarts at its start state, the count restarts at zero, and every event and the verdict of that segment carry the rescan flag. A segment runs under one slot from its start to its release.
 
 A RETIRING slot retires when no flow is bound to it, no segment of it is between start and release and no parity reload for it is queued or running (see Table memory parity). Its L1 and L2 lines are invalidated, it becomes FREE and retire is raised. If a context read error leaves a flow count too high (see below), FLOW_ADJ corrects it.
 
@@ -823,7 +823,7 @@ Errors
    * - AXI write error on a context
      - The context stays in the cache, with its error flag, until the flow ends. Every segment of the flow that starts after the error has err in its verdict. CNT[14], ctx_write_err
    * - Every way of a context set held by write errors
-     - A segment that needs a context in that set is released unscanned, in order, with err
+     - A segment that needs a context in that set is released unscanned, in order, with err. Its verdict carries the active slot and its epoch, its flow flags are not applied, and its flow's context is left as it was
    * - AXI read error during the class-map or hot-row load
      - The COMMIT fails, as described above
    * - Segment without flow_start and no valid context
@@ -853,7 +853,7 @@ Requests that meet
    * - Several misses to one table line, from one or several clusters
      - One DRAM read, every requester gets the line
    * - COMMIT while segments run
-     - Running segments finish and are released on their own slot; segments that start after the COMMIT completes use the new slot if their flow is new or has passed BYTE_LIMIT
+     - Running segments finish and are released on their own slot; segments that start after the COMMIT completes use the new slot if their flow is new or has received at least BYTE_LIMIT bytes
    * - Two register writes to one address
      - Applied in the order the AXI4-Lite port accepted them
    * - INT_STATUS write-one-to-clear in the same cycle as a new event of the same cause

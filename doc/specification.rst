@@ -464,7 +464,7 @@ Versions
 
 Two version slots exist. Loading a rule set writes a free slot's group descriptors and profile table and then COMMIT. The commit sequencer loads that slot's byte-class maps into every lane's class RAM and its hot rows into every cluster's hot-row table, both through the L2, then makes the slot active and increments the epoch. New flows bind to the active slot.
 
-At each segment start, a flow bound to the other slot whose byte count since binding has passed BYTE_LIMIT is rebound. Its groups restart at the new slot's start states, the profile may name other groups, and the segment's events and verdict carry the rescan flag. A segment runs under one version from its start to its release.
+At each segment start, a flow bound to the other slot whose byte count since binding has reached BYTE_LIMIT is rebound. Its groups restart at the new slot's start states, the profile may name other groups, and the segment's events and verdict carry the rescan flag. A segment runs under one version from its start to its release.
 
 Each slot counts bound flows, evicted contexts included, and segments between start and release. A slot that is not active retires when both counts reach zero and no parity reload for it is queued or running. The L1 tags of that slot are cleared at once and the L2 tags are swept, after which the slot reads as FREE and the retire interrupt is raised.
 
@@ -547,7 +547,7 @@ The control unit drives the armed PAR_INJECT word (``par_inject_t``) to every cl
 Flow control
 ------------
 
-Every internal interface is valid/ready or credit based, and nothing is dropped under backpressure. A stalled output fills the payload buffer, and then the ingress deasserts TREADY. Events and packets leave on separate streams with their own queues, so a stalled packet output does not stop the event stream, and the reverse.
+Every internal interface is valid/ready or credit based, and nothing is dropped under backpressure. A stalled output fills the payload buffer, and then the ingress deasserts TREADY. Events and packets leave on separate streams with their own queues, so a stalled packet output does not stop the event stream, and a stalled event output holds only the packets of segments whose events have not all left.
 
 Statistics
 ----------

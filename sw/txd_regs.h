@@ -207,6 +207,7 @@
 #define TXD_CTX_BASE_HI_MASK        0x000000FFu
 #define TXD_CTX_FLOWS_SHIFT         0u
 #define TXD_CTX_FLOWS_MASK          0x0000001Fu
+#define TXD_CTX_FLOWS_MIN           1u
 #define TXD_CTX_FLOWS_MAX           20u
 
 /* ERR_FLOW fields */
@@ -257,15 +258,22 @@
 #define TXD_GD_TBL_BASE_HI_MASK     0x000000FFu
 #define TXD_GD_STATE_BITS_SHIFT     0u
 #define TXD_GD_STATE_BITS_MASK      0x0000001Fu
+#define TXD_GD_STATE_BITS_MIN       1u
+#define TXD_GD_STATE_BITS_MAX       24u
 #define TXD_GD_ROW_SHIFT_SHIFT      8u
 #define TXD_GD_ROW_SHIFT_MASK       0x00000700u
-#define TXD_GD_BASE_HASH_SHIFT      16u
-#define TXD_GD_BASE_HASH_MASK       0x003F0000u
+#define TXD_GD_ROW_SHIFT_MAX        6u
+#define TXD_GD_BASE_BANK_SHIFT      16u
+#define TXD_GD_BASE_BANK_MASK       0x003F0000u
 #define TXD_GD_START_STATE_MASK     0x00FFFFFFu
 #define TXD_GD_CLASS_MAP_LO_MASK    0xFFFFFFC0u
 #define TXD_GD_CLASS_MAP_HI_MASK    0x000000FFu
 #define TXD_GD_MATCH_BASE_LO_MASK   0xFFFFFFFCu
 #define TXD_GD_MATCH_BASE_HI_MASK   0x000000FFu
+
+/* Rule IDs of match records and events */
+#define TXD_RULE_ID_MAX             0xFFFEu
+#define TXD_RULE_READ_ERROR         0xFFFFu
 
 /* Profile fields */
 #define TXD_PROFILE_GROUP_SHIFT(index) (4u * (unsigned)(index))
