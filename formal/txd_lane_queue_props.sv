@@ -28,6 +28,7 @@ module txd_lane_queue_props
     input logic                      i_issue_valid,
     input entry_t                    i_issue_entry,
     input logic                      i_wake_fire,
+    input logic                      i_wake_lost,
     input entry_t                    i_wake_entry,
     input logic                      i_wake_to_fetch,
     input logic                      i_wake_to_ending,
@@ -103,7 +104,7 @@ module txd_lane_queue_props
     taken_any = i_fetch_taken && o_fetch_valid;
     s5_target = i_s5_to_ready ? T_READY : i_s5_to_parked ? T_PARKED
               : i_s5_to_fetch ? window_end_target(i_s5_entry) : i_s5_to_held ? T_HELD : T_ENDING;
-    wake_target = i_wake_to_fetch ? window_end_target(i_wake_entry)
+    wake_target = i_wake_lost ? T_READY : i_wake_to_fetch ? window_end_target(i_wake_entry)
                 : i_wake_to_ending ? T_ENDING : T_READY;
     for (int e = 0; e < LANE_THREADS; e++) begin
       ev_create[e] = i_create_valid && o_free_entry == ENTRY_W'(e);
@@ -111,7 +112,7 @@ module txd_lane_queue_props
       ev_s5[e]     = i_s5_valid && i_s5_entry == ENTRY_W'(e)
           && (i_s5_to_ready || i_s5_to_parked || i_s5_to_fetch || i_s5_to_ending || i_s5_to_held);
       ev_s6[e] = i_s6_valid && i_s6_entry == ENTRY_W'(e);
-      ev_wake[e] = i_wake_fire && i_wake_entry == ENTRY_W'(e);
+      ev_wake[e] = (i_wake_fire || i_wake_lost) && i_wake_entry == ENTRY_W'(e);
       ev_fetch[e] = taken_any && o_fetch_entry == ENTRY_W'(e) && state[e] == T_FETCH;
       ev_win[e] = i_win_valid && i_win_entry == ENTRY_W'(e) && state[e] == T_REFILL;
       ev_done[e] = done_valid && done_entry == ENTRY_W'(e);
@@ -156,6 +157,7 @@ module txd_lane_queue_props
         || (i_wake_reserve_set && o_reserve_busy[i_wake_entry]))) begin
       env_ok = 1'b0;
     end
+    if (i_wake_lost && (state[i_wake_entry] != T_PARKED || i_wake_fire)) env_ok = 1'b0;
     if (i_win_valid && window[i_win_entry] != W_FLIGHT) env_ok = 1'b0;
     if (i_s5_valid && i_s5_to_fetch && window[i_s5_entry] == W_NONE) env_ok = 1'b0;
     if (i_wake_fire && i_wake_to_fetch && window[i_wake_entry] == W_NONE) env_ok = 1'b0;
@@ -467,6 +469,7 @@ bind txd_lane_queue txd_lane_queue_props u_lane_queue_props (
     .i_issue_valid     (i_issue_valid),
     .i_issue_entry     (i_issue_entry),
     .i_wake_fire       (i_wake_fire),
+    .i_wake_lost       (i_wake_lost),
     .i_wake_entry      (i_wake_entry),
     .i_wake_to_fetch   (i_wake_to_fetch),
     .i_wake_to_ending  (i_wake_to_ending),

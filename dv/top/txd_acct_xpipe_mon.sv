@@ -12,8 +12,7 @@ module txd_acct_xpipe_mon
     input logic    [NUM_LANES-1:0] i_hot_served,
     input logic    [NUM_LANES-1:0] o_result_valid,
     input result_t                 o_result      [NUM_LANES],
-    input logic    [NUM_LANES-1:0] i_wake_valid,
-    input logic    [NUM_LANES-1:0] i_wake_ready,
+    input logic    [NUM_LANES-1:0] i_wake_fire,
     input wake_t                   i_wake        [NUM_LANES]
 );
 
@@ -39,7 +38,7 @@ module txd_acct_xpipe_mon
             default: txd_tb_pkg::txd_acct::lanes_lost++;
           endcase
         end
-        if (i_wake_valid[lane] && i_wake_ready[lane]) begin
+        if (i_wake_fire[lane]) begin
           txd_tb_pkg::txd_acct::wake_steps++;
           txd_tb_pkg::txd_acct::step(CLUSTER_ID, lane, int'(i_wake[lane].entry));
         end
@@ -50,7 +49,7 @@ module txd_acct_xpipe_mon
         if (o_result_valid[lane] && o_result[lane].outcome == STEP_HIT) begin
           txd_tb_pkg::txd_acct::step(CLUSTER_ID, lane, int'(o_result[lane].entry));
         end
-        if (i_wake_valid[lane] && i_wake_ready[lane]) begin
+        if (i_wake_fire[lane]) begin
           txd_tb_pkg::txd_acct::step(CLUSTER_ID, lane, int'(i_wake[lane].entry));
         end
       end
@@ -73,7 +72,6 @@ bind txd_cluster txd_acct_xpipe_mon #(
     .i_hot_served  (u_xpipe.i_hot_served),
     .o_result_valid(u_xpipe.o_result_valid),
     .o_result      (u_xpipe.o_result),
-    .i_wake_valid  (wake_valid),
-    .i_wake_ready  (wake_ready),
+    .i_wake_fire   (wake_fire),
     .i_wake        (wake)
 );

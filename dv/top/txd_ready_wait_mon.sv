@@ -23,6 +23,7 @@ module txd_ready_wait_mon
     input logic   i_s6_valid,
     input entry_t i_s6_entry,
     input logic   i_wake_fire,
+    input logic   i_wake_lost,
     input entry_t i_wake_entry,
     input logic   i_wake_to_fetch,
     input logic   i_wake_to_ending,
@@ -89,7 +90,7 @@ module txd_ready_wait_mon
         txd_tb_pkg::txd_ready_wait::ready(key, i_s6_entry, now);
         txd_tb_pkg::txd_ready_wait::pushed(key, i_s6_entry, now, 1);
       end
-      if (i_wake_fire && !wake_waits && !i_wake_to_ending) begin
+      if (i_wake_lost || (i_wake_fire && !wake_waits && !i_wake_to_ending)) begin
         txd_tb_pkg::txd_ready_wait::ready(key, i_wake_entry, now);
         txd_tb_pkg::txd_ready_wait::pushed(key, i_wake_entry, now, 2);
       end
@@ -147,6 +148,7 @@ bind txd_lane_queue txd_ready_wait_mon u_ready_wait_mon (
     .i_s6_valid      (i_s6_valid),
     .i_s6_entry      (i_s6_entry),
     .i_wake_fire     (i_wake_fire),
+    .i_wake_lost     (i_wake_lost),
     .i_wake_entry    (i_wake_entry),
     .i_wake_to_fetch (i_wake_to_fetch),
     .i_wake_to_ending(i_wake_to_ending),

@@ -156,6 +156,7 @@ module txd_cluster
   logic      [   NUM_LANES-1:0] s5_credit_lost;
 
   logic      [   NUM_LANES-1:0] wake_fire;
+  logic      [   NUM_LANES-1:0] wake_lost;
   svec_t                        wake_wsvec        [ NUM_LANES];
   logic      [   NUM_LANES-1:0] wake_to_fetch;
   logic      [   NUM_LANES-1:0] wake_to_ending;
@@ -290,6 +291,7 @@ module txd_cluster
         .i_issue_more      (issue_more[l]),
         .o_issue_ahead     (issue_ahead[l]),
         .i_wake_fire       (wake_fire[l]),
+        .i_wake_lost       (wake_lost[l]),
         .i_wake_entry      (wake[l].entry),
         .i_wake_to_fetch   (wake_to_fetch[l]),
         .i_wake_to_ending  (wake_to_ending[l]),
@@ -419,6 +421,7 @@ module txd_cluster
         .o_s5_shared_use    (s5_shared_use[l]),
         .o_s5_credit_lost   (s5_credit_lost[l]),
         .o_wake_fire        (wake_fire[l]),
+        .o_wake_lost        (wake_lost[l]),
         .o_wake_wsvec       (wake_wsvec[l]),
         .o_wake_to_fetch    (wake_to_fetch[l]),
         .o_wake_to_ending   (wake_to_ending[l]),
@@ -645,7 +648,7 @@ module txd_cluster
   logic [NUM_LANES-1:0] read_err;
   logic [NUM_LANES-1:0] width_err;
 
-  assign losers_sum = stat_losers + 8'($countones(s5_credit_lost));
+  assign losers_sum = stat_losers + 8'($countones(s5_credit_lost)) + 8'($countones(wake_lost));
 
   // Classify each completed step
   always_comb begin

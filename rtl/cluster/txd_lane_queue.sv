@@ -39,6 +39,7 @@ module txd_lane_queue
     input logic i_hold_release,
 
     input logic   i_wake_fire,
+    input logic   i_wake_lost,
     input entry_t i_wake_entry,
     input logic   i_wake_to_fetch,
     input logic   i_wake_to_ending,
@@ -218,8 +219,8 @@ module txd_lane_queue
     push_entry[PUSH_LOSER]  = i_s5_entry;
     push_valid[PUSH_SWITCH] = i_s6_valid;
     push_entry[PUSH_SWITCH] = i_s6_entry;
-    push_valid[PUSH_WAKE]   = i_wake_fire && !i_wake_to_ending
-        && (!i_wake_to_fetch || wake_window_there);
+    push_valid[PUSH_WAKE]   = i_wake_lost || (i_wake_fire && !i_wake_to_ending
+        && (!i_wake_to_fetch || wake_window_there));
     push_entry[PUSH_WAKE]   = i_wake_entry;
     push_valid[PUSH_WINDOW] = i_win_valid && (state_r[i_win_entry] == T_REFILL);
     push_entry[PUSH_WINDOW] = i_win_entry;
@@ -376,6 +377,9 @@ module txd_lane_queue
         if (i_wake_to_fetch) state_nxt[e] = fetch_wait(ENTRY_W'(e), wake_window_there);
         if (i_wake_to_ending) state_nxt[e] = T_ENDING;
       end
+      if (i_wake_lost && i_wake_entry == ENTRY_W'(e)) begin
+        state_nxt[e] = T_READY;
+      end
       if (i_win_valid && i_win_entry == ENTRY_W'(e) && state_r[e] == T_REFILL) begin
         state_nxt[e] = T_READY;
       end
@@ -408,7 +412,7 @@ module txd_lane_queue
       if (push_valid[PUSH_LOSER] && i_s5_to_fetch && i_s5_entry == ENTRY_W'(e)) begin
         window_nxt[e] = W_NONE;
       end
-      if (push_valid[PUSH_WAKE] && i_wake_to_fetch && i_wake_entry == ENTRY_W'(e)) begin
+      if (push_valid[PUSH_WAKE] && i_wake_fire && i_wake_to_fetch && i_wake_entry == ENTRY_W'(e)) begin
         window_nxt[e] = W_NONE;
       end
       if (i_create_valid && o_free_entry == ENTRY_W'(e)) begin
@@ -538,8 +542,13 @@ module txd_lane_queue
   cover property (@(posedge i_clk) disable iff (!i_rst_n) unhold_valid);
   a_wake_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wake_fire |-> state_r[i_wake_entry] == T_PARKED)
+      i_wake_fire || i_wake_lost |-> state_r[i_wake_entry] == T_PARKED)
   else $error("txd_lane_queue: wake for an entry that is not parked");
+  a_wake_lost_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wake_fire && i_wake_lost))
+  else $error("txd_lane_queue: wake both taken and sent back");
+  c_wake_lost :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wake_lost);
   a_fetch_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fetch_cand_valid_r |-> window_r[fetch_cand_r] == W_WANT)

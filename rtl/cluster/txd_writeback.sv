@@ -55,6 +55,7 @@ module txd_writeback
     output logic    o_s5_credit_lost,
 
     output logic    o_wake_fire,
+    output logic    o_wake_lost,
     output svec_t   o_wake_wsvec,
     output logic    o_wake_to_fetch,
     output logic    o_wake_to_ending,
@@ -254,8 +255,14 @@ module txd_writeback
   assign wake_ok = !wake_need_rec
       || ((wake_use_reserve || wake_use_shared) && (i_queue_free >= 3'd1));
 
-  assign o_wake_ready = i_enable && wake_ok;
-  assign o_wake_fire = wake_valid_r && o_wake_ready;
+  // Take every wake, and send one that finds no room for its record back to
+  // the ready FIFO with its step not taken
+  // A waiter that held its wake register for a credit would stop the MSHR's
+  // wake engine and every fill after it, and with them the slowest groups
+  // whose records would return the credits.
+  assign o_wake_ready = i_enable;
+  assign o_wake_fire = wake_valid_r && o_wake_ready && wake_ok;
+  assign o_wake_lost = wake_valid_r && o_wake_ready && !wake_ok;
   assign o_wake_to_fetch = !wake_done && i_wake_window_last;
   assign o_wake_to_ending = wake_done;
   assign o_wake_push = o_wake_fire && wake_need_rec;
@@ -300,6 +307,10 @@ module txd_writeback
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wake_load |-> !wake_valid_r || o_wake_ready)
   else $error("txd_writeback: wake loaded over one not taken");
+  a_wake_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_wake_fire && o_wake_lost) && ((o_wake_fire || o_wake_lost) == (wake_valid_r && i_enable)))
+  else $error("txd_writeback: wake neither taken nor sent back");
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (3'(o_s5_push) + 3'(o_wake_push)) <= i_queue_free)
