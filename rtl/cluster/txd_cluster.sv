@@ -646,17 +646,21 @@ module txd_cluster
   logic [NUM_LANES-1:0] s5_good;
   logic [NUM_LANES-1:0] wake_good;
   logic [NUM_LANES-1:0] read_err;
-  logic [NUM_LANES-1:0] width_err;
+  logic [NUM_LANES-1:0] s5_width_err;
+  logic [NUM_LANES-1:0] wake_width_err;
 
   assign losers_sum = stat_losers + 8'($countones(s5_credit_lost)) + 8'($countones(wake_lost));
 
   // Classify each completed step
+  // A lane can end one step at S5 and another at its wake in one cycle, so
+  // the two are counted apart.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       s5_good[l] = s5_we[l] && !s5_wsvec[l].err;
       wake_good[l] = wake_fire[l] && !wake_wsvec[l].err;
       read_err[l] = wake_fire[l] && wake[l].err;
-      width_err[l] = (s5_we[l] && s5_wsvec[l].err) || (wake_fire[l] && wake_wsvec[l].err && !wake[l].err);
+      s5_width_err[l] = s5_we[l] && s5_wsvec[l].err;
+      wake_width_err[l] = wake_fire[l] && wake_wsvec[l].err && !wake[l].err;
     end
   end
 
@@ -671,7 +675,7 @@ module txd_cluster
       o_stats.mshr_full       <= stat_mshr_full;
       o_stats.window_fetch    <= fetch_stat;
       o_stats.table_read_errs <= 8'($countones(read_err));
-      o_stats.table_errs      <= 8'($countones(width_err));
+      o_stats.table_errs      <= 8'($countones(s5_width_err)) + 8'($countones(wake_width_err));
     end
   end
 
