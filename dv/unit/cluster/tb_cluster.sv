@@ -61,6 +61,7 @@ module tb_cluster;
   int     win_ready_pct;
   int     l2_ready_pct;
   int     release_delay;
+  bit     release_after_parked;
   int     state_bits_max;
   int     state_bits_min;
   int     row_shift_min;
@@ -388,6 +389,12 @@ module tb_cluster;
   longint       mshr_full_cycles;
   int           fill_err_markers;
   int           terr_markers;
+  longint       table_err_sum;
+  longint       read_err_sum;
+  longint       two_table_errs;
+  longint       s5_table_errs;
+  longint       wake_table_errs;
+  longint       wakes_back;
   int           page_cross_threads;
   int           unused_windows;
   int           full_same_warps;
@@ -538,6 +545,7 @@ module tb_cluster;
     if (!$value$plusargs("win_ready=%d", win_ready_pct)) win_ready_pct = 80;
     if (!$value$plusargs("l2_ready=%d", l2_ready_pct)) l2_ready_pct = 80;
     if (!$value$plusargs("release_delay=%d", release_delay)) release_delay = 20;
+    release_after_parked = $test$plusargs("release_after_parked");
     if (!$value$plusargs("state_bits_max=%d", state_bits_max)) state_bits_max = 6;
     if (!$value$plusargs("state_bits_min=%d", state_bits_min)) state_bits_min = 2;
     if (!$value$plusargs("row_shift_min=%d", row_shift_min)) row_shift_min = 2;
@@ -1110,6 +1118,19 @@ module tb_cluster;
         miss_sum += stats.misses;
       end
       fetch_sum += stats.window_fetch;
+      table_err_sum += stats.table_errs;
+      read_err_sum += stats.table_read_errs;
+
+      // Note lanes that end two steps on table errors at once, and wakes not taken
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (dut.s5_we[l] && dut.s5_wsvec[l].err && dut.wake_fire[l] && dut.wake_wsvec[l].err
+            && !dut.wake[l].err) begin
+          two_table_errs++;
+        end
+        if (dut.wake_valid[l] && !dut.wake_fire[l]) wakes_back++;
+        if (dut.s5_we[l] && dut.s5_wsvec[l].err) s5_table_errs++;
+        if (dut.wake_fire[l] && dut.wake_wsvec[l].err && !dut.wake[l].err) wake_table_errs++;
+      end
       if (stats.mshr_full) mshr_full_cycles++;
       if (dut.u_sched.oldest_pick) oldest_picks++;
       if (dut.u_sched.switch_out && dut.stay != '0) switch_outs++;
@@ -1438,11 +1459,26 @@ module tb_cluster;
   end
 
   // Match-side model: check records, then release their pool entries
+  // With release_after_parked a record is not released while the thread
+  // entry of the same number in the next lane is parked or held. That thread
+  // stands for the slowest group of the record's flow, which the merge waits
+  // for before the record's events leave.
   typedef struct {
     pool_release_t rel;
     longint        due;
   } release_item_t;
   release_item_t releases[$];
+  logic [LANE_THREADS-1:0] parked_seen[NUM_LANES];
+  longint parked_waits;
+
+  always @(negedge clk) begin
+    for (int l = 0; l < NUM_LANES; l++) parked_seen[l] = rst_n ? dut.parked[l] : '0;
+  end
+
+  function automatic bit partner_parked(input pool_release_t rel);
+    return release_after_parked
+        && parked_seen[(int'(rel.tid.lane) + 1) % NUM_LANES][rel.tid.entry];
+  endfunction
 
   task automatic note_free(input thread_c t);
     if (t.marker_seen && !t.reserve_out && !t.counted_free) begin
@@ -1527,6 +1563,7 @@ module tb_cluster;
           ri.rel.reserve = accept_rec.reserve;
           ri.rel.last = accept_rec.last;
           ri.due = cycle + $urandom_range(release_delay);
+          if (partner_parked(ri.rel)) parked_waits++;
           releases.push_back(ri);
         end
       end
@@ -1536,7 +1573,10 @@ module tb_cluster;
         int pick;
         pick = -1;
         for (int i = 0; i < releases.size() && i < 4; i++) begin
-          if (releases[i].due <= cycle && (pick < 0 || $urandom_range(1) == 0)) pick = i;
+          if (releases[i].due <= cycle && !partner_parked(releases[i].rel)
+              && (pick < 0 || $urandom_range(1) == 0)) begin
+            pick = i;
+          end
         end
         if (pick >= 0) begin
           thread_c t;
@@ -2230,6 +2270,21 @@ module tb_cluster;
     expect_cover("mshr_full", mshr_full_cycles);
     expect_cover("fill_err", fill_err_markers);
     expect_cover("table_err", terr_markers);
+
+    // Check the error counts against the end markers, one for each thread that ended on an error
+    $display("tb_cluster: %0d table errors and %0d read errors counted, %0d and %0d end markers",
+             table_err_sum, read_err_sum, terr_markers, fill_err_markers);
+    if (reset_at == 0 && (table_err_sum != terr_markers || read_err_sum != fill_err_markers)) begin
+      fail($sformatf("error counts %0d and %0d differ from the end markers %0d and %0d",
+                     table_err_sum, read_err_sum, terr_markers, fill_err_markers));
+    end
+    $display("tb_cluster: table errors %0d at S5 and %0d at wakes, %0d lane cycles with both, %0d wakes not taken",
+             s5_table_errs, wake_table_errs, two_table_errs, wakes_back);
+    expect_cover("two_table_errs", two_table_errs);
+    expect_cover("wake_back", wakes_back);
+    $display("tb_cluster: %0d records waited for parked threads before their release",
+             parked_waits);
+    expect_cover("parked_waits", parked_waits);
     expect_cover("page_cross", page_cross_threads);
     $display("tb_cluster: window ends: %0d stepped on in the slot, %0d found a late window, %0d waited; %0d prefetches",
              cross_in_slot_sum, late_window_sum, window_wait_sum, prefetch_sum);
