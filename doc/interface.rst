@@ -572,7 +572,7 @@ A profile entry holds the groups of a service class: [3:0] group 0, [7:4] group 
    * - 6
      - L1 misses
    * - 7
-     - Bank-conflict losers
+     - Losers: steps not taken, such as steps that lost a bank conflict or found no match pool entry or queue place, MSHR wake-ups included
    * - 8
      - Misses refused for want of an MSHR
    * - 9
@@ -630,7 +630,7 @@ Every counter is 32 bits wide, wraps, is read-only and is cleared only by reset.
    * - 2
      - L1 misses, as CNT[6]
    * - 3
-     - Bank-conflict losers, as CNT[7]
+     - Losers, as CNT[7]
    * - 4
      - Misses refused for want of an MSHR, as CNT[8]
    * - 5
@@ -644,7 +644,7 @@ Each of CNT[4] to CNT[8], CNT[19], CNT[24] and CNT[27] is the sum over the clust
 
 An event appears in its counter at most 8 cycles after it happens. The sums pass through a registered adder tree, so a summed counter trails the cluster counters that it adds up by 2 cycles. When the block has had no traffic for 64 cycles, every counter is exact and each sum equals its parts. CNT[28] has a fixed lag, so the difference of two reads is the number of cycles between the two samples.
 
-A step is a hot-row hit when its state is the start state of its group, or the group's HOT_STATE while HOT_STATE.valid is set, and its class is below the row size (2^row_shift). A class at or above the row size is a table error and is never a hit. A hit is counted once per step, when the step completes. A step that loses a hot-row bank conflict, or that the table serves but that is taken back for want of a match pool entry or a queue place, is counted in CNT[7] and becomes a hit when it completes on a later issue. A hit whose next state is beyond the group's state bits is still a hit, and it is counted in CNT[12] and not in CNT[4]. Steps completed by an MSHR wake-up are never hits.
+A step is a hot-row hit when its state is the start state of its group, or the group's HOT_STATE while HOT_STATE.valid is set, and its class is below the row size (2^row_shift). A class at or above the row size is a table error and is never a hit. A hit is counted once per step, when the step completes. A step that loses a hot-row bank conflict, or that the table serves but that is taken back for want of a match pool entry or a queue place, is counted in CNT[7] and becomes a hit when it completes on a later issue. An MSHR wake-up that finds no match pool entry or queue place is counted in CNT[7] too, and its thread issues the step again, which can miss again and count once more in CNT[6]. A hit whose next state is beyond the group's state bits is still a hit, and it is counted in CNT[12] and not in CNT[4]. Steps completed by an MSHR wake-up are never hits.
 
 Loading a rule set
 ------------------

@@ -182,7 +182,7 @@ The loop from reading a thread's state to writing its next state back takes exac
 
 The S4 result leaves the transition pipeline without a register, and each lane's write-back registers it at the start of S5. The flop that feeds the wide decode of the write-back is then placed beside it, not across the pipeline's border.
 
-A wake crosses the border in the same way. In the cycle a waiter leaves its MSHR list, the MSHR block sends the waiter's entry, its word of the fill line and the error flag unregistered, and the lane's wake register, which sits in its write-back, takes them at the end of that cycle. The wake is decoded and written back from that register in the next cycle, so a waiter completes its step as before, one cycle after it leaves its list at the earliest. The MSHR block keeps one flag per lane that follows the valid of that wake register. A waiter leaves its list only while the flag is clear or the write-back takes the wake held, so that the write-back's ready is the only signal of that choice which crosses the border. The error flag of the fill being woken is held once per lane, and each copy drives only its own lane's wake, so that no single flop reaches all lanes across the border.
+A wake crosses the border in the same way. In the cycle a waiter leaves its MSHR list, the MSHR block sends the waiter's entry, its word of the fill line and the error flag unregistered, and the lane's wake register, which sits in its write-back, takes them at the end of that cycle. The wake is decoded and written back from that register in the next cycle, so a waiter completes its step as before, one cycle after it leaves its list at the earliest. The MSHR block keeps one flag per lane that follows the valid of that wake register. A waiter leaves its list only while the flag is clear or the write-back takes the wake held, so that the write-back's ready is the only signal of that choice which crosses the border. The write-back takes every wake in the cycle after it is loaded, so the ready carries no decode of the wake. A wake whose step needs a record and finds no room for it is taken as a loser (see Match unit). The error flag of the fill being woken is held once per lane, and each copy drives only its own lane's wake, so that no single flop reaches all lanes across the border.
 
 The same holds at the pipeline's input. Each lane's operand collector sends the entry, state, slot, group and table fields of its step from S0, and the transition pipeline registers them for S1 on its own side of the cluster. The long wire from a lane then runs from the macro outputs to a flop and has the whole cycle. Only the class, which the lane selects from its class RAM row in S1, crosses the border within the address stage.
 
@@ -232,11 +232,11 @@ The commit sequencer loads the rows of the slot being committed after its class 
 Miss handling
 -------------
 
-A miss parks the thread on an MSHR keyed by line address and version slot and takes the lane out of the warp. A second miss to a pending line joins that MSHR. Each MSHR keeps its waiters per lane, so a fill wakes one waiter in every lane each cycle. The fill completes the parked step: the waiter's word is taken from the fill line, the next state is written back through the same path as a hit, and the thread enters its ready FIFO with the step done. A thread therefore never misses twice on the same step, and eviction cannot livelock it. A miss that finds all 32 MSHRs busy is held instead. Its step is not taken, as for a loser, but the thread stays out of the ready FIFO, so that it does not take a bank from lanes that would hit. While any MSHR is free, each lane releases one held thread a cycle, in rotation, into the tail of its ready FIFO. A busy MSHR always frees once its fill has woken its waiters, and with none busy the hold ends in the next cycle, so a held thread is never stranded.
+A miss parks the thread on an MSHR keyed by line address and version slot and takes the lane out of the warp. A second miss to a pending line joins that MSHR. Each MSHR keeps its waiters per lane, so a fill wakes one waiter in every lane each cycle. The fill completes the parked step: the waiter's word is taken from the fill line, the next state is written back through the same path as a hit, and the thread enters its ready FIFO with the step done. A wake that needs a record and finds no reserved pool entry, no shared credit or no place in the lane's record queue is taken as a loser instead. Its thread enters the ready FIFO with the step not taken and issues the step again, which normally hits the line just filled. It can miss again if the line has been evicted or was not cached, and then reads the line again. Because a wake that finds room always completes its step, eviction cannot livelock a thread, and a wake never waits, so one lane short of room does not stop the fills of the cluster. A miss that finds all 32 MSHRs busy is held instead. Its step is not taken, as for a loser, but the thread stays out of the ready FIFO, so that it does not take a bank from lanes that would hit. While any MSHR is free, each lane releases one held thread a cycle, in rotation, into the tail of its ready FIFO. A busy MSHR always frees once its fill has woken its waiters, and with none busy the hold ends in the next cycle, so a held thread is never stranded.
 
 The MSHR lookup is the L1 tag compare itself. A miss that allocates an MSHR reserves a way of its set as pending, and a later miss to that line matches the pending way and joins. One MSHR is allocated per cycle. A miss also loses when both ways of its set are pending. A fill is written into its bank in one cycle in which that bank is closed to reads, the way becomes valid at the end of that cycle, and the waiters wake from the next cycle on. A cluster writes at most one fill at a time, so the next L2 response waits until the previous fill's waiters have all moved to their wake registers. An MSHR frees in the cycle its last waiter moves into a wake register.
 
-An AXI read error poisons the request. The line is not cached, every waiter completes its step with the error flag, and its thread ends. Because the way goes back to invalid, a miss that arrives while the failed MSHR is still waking its waiters allocates a new MSHR and reads the line again, so for a few cycles two MSHRs can hold one line, of which only one waits for a fill. The group's saved state becomes its start state and the segment's verdict carries the error.
+An AXI read error poisons the request. The line is not cached, every waiter completes its step with the error flag, and its thread ends. A waiter whose wake is taken as a loser misses on its next issue of the step and reads the line again, so it ends with the error when that read fails too. Because the way goes back to invalid, a miss that arrives while the failed MSHR is still waking its waiters allocates a new MSHR and reads the line again, so for a few cycles two MSHRs can hold one line, of which only one waits for a fill. The group's saved state becomes its start state and the segment's verdict carries the error.
 
 Parity in the cluster
 ---------------------
@@ -457,7 +457,7 @@ A segment start record does not pass through a bank. It marks its flow's row, an
 
 Reset clears the lanes, the hold registers, the queues and the per-row flags of both banks (state written, start marked, newer heads in the second RAM). The flow state RAMs are not swept, because the first operation on a row after reset finds its flag clear and starts from an empty state.
 
-Every resident thread is guaranteed room for one record: each thread entry owns one reserved pool entry, and each cluster holds credits for a shared part of the pool. A record that finds the thread's reserved entry in use and no shared credit takes its step back as a loser. The slowest group of every flow can therefore always report its next position, so the merge cannot deadlock. The match unit returns each pool entry to its owner when the record's last event leaves.
+Every resident thread is guaranteed room for one record: each thread entry owns one reserved pool entry, and each cluster holds credits for a shared part of the pool. A record that finds the thread's reserved entry in use and no shared credit takes its step back as a loser. This holds for a step in S5 and for a step completed by an MSHR wake alike. The wake is not held, so no step waits for room while it keeps a wake register, an MSHR or a fill from the threads behind it. The slowest group of every flow can therefore always report its next position, so the merge cannot deadlock. The match unit returns each pool entry to its owner when the record's last event leaves.
 
 Versions
 --------
@@ -554,7 +554,7 @@ Statistics
 
 The control unit keeps every statistics counter beside the register decode. Each unit registers its own increments (a lane count per cluster and cycle, a bit per L2 bank, a bit from the DRAM master or the egress), and control registers them once more on arrival, so no path crosses the die in one cycle. The per-cluster counters add these arrival registers directly. For the sums, a second register level adds the clusters in pairs and the L2 banks in fours, and the final two-input add feeds the counter's own increment register. A sum therefore trails the per-cluster counters that it adds up by two cycles. The table error counts keep their direct path from the clusters, because they also raise interrupts.
 
-A cluster reports a no-ready-warp cycle when any of its lanes holds a thread entry that is not free and no lane issues. It reports a hot-row hit for each lane that the hot-row table served in S4 and whose step is taken in S5. A lane that loses a hot-row bank, or whose step is taken back in S5, is reported with the losers. An L2 bank reports a cycle in which its replay queue holds a request and no MSHR is free. The DRAM master reports a cycle in which a read waits because no tag that it may use is free (the shared tags for L2 reads, any tag for context reads).
+A cluster reports a no-ready-warp cycle when any of its lanes holds a thread entry that is not free and no lane issues. It reports a hot-row hit for each lane that the hot-row table served in S4 and whose step is taken in S5. A lane that loses a hot-row bank, or whose step is taken back in S5 or at a wake, is reported with the losers. A lane that ends a step in S5 and another at a wake in one cycle reports both. An L2 bank reports a cycle in which its replay queue holds a request and no MSHR is free. The DRAM master reports a cycle in which a read waits because no tag that it may use is free (the shared tags for L2 reads, any tag for context reads).
 
 Protocol models
 ---------------
@@ -563,7 +563,7 @@ The miss, fill and wake rules and the context fetch and write-back rules were mo
 
 * MSHRs are keyed by line and version slot, so a thread never completes with a line of the other slot.
 * The tag is valid before the first waiter wakes, and an MSHR frees only after its last waiter has its word.
-* An error fill is not cached, and every waiter completes with the error.
+* An error fill is not cached, and every waiter whose wake is taken completes with the error.
 * A request that meets the fill of its line in the bank's fill cycle loses and replays. If it joined instead, the join could be recorded after the MSHR's last wake and the thread would never wake.
 * A fetch of a context whose write-back is still outstanding is served from the write-back buffer, because a read can pass a write in the fabric.
 * A write error keeps the context resident, and a read error restarts the flow from its start states.
