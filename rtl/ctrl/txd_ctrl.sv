@@ -107,13 +107,13 @@ module txd_ctrl
     output par_inject_t                    o_par_inject,
     input  logic        [NUM_CLUSTERS-1:0] i_par_cluster_injected,
     input  logic                           i_par_l2_injected,
-    input  par_report_t                    i_par_l1_report      [NUM_CLUSTERS],
-    input  par_report_t                    i_par_hot_report     [NUM_CLUSTERS],
-    input  par_report_t                    i_par_class_report   [NUM_CLUSTERS],
-    input  par_report_t                    i_par_tag_report     [    L2_BANKS],
-    input  par_report_t                    i_par_data_report    [    L2_BANKS],
+    input  par_report_t                    i_par_l1_report       [NUM_CLUSTERS],
+    input  par_report_t                    i_par_hot_report      [NUM_CLUSTERS],
+    input  par_report_t                    i_par_class_report    [NUM_CLUSTERS],
+    input  par_report_t                    i_par_tag_report      [    L2_BANKS],
+    input  par_report_t                    i_par_data_report     [    L2_BANKS],
     input  logic        [NUM_CLUSTERS-1:0] i_reload_valid,
-    input  par_reload_t                    i_reload             [NUM_CLUSTERS],
+    input  par_reload_t                    i_reload              [NUM_CLUSTERS],
     output logic        [NUM_CLUSTERS-1:0] o_reload_ready
 );
 
@@ -145,14 +145,14 @@ module txd_ctrl
   logic                            flow_adj_slot;
   logic                            retire;
 
-  slot_state_e                     slot_state      [   NUM_VSLOTS];
+  slot_state_e                     slot_state        [      NUM_VSLOTS];
   epoch_t                          epoch;
-  flow_cnt_t                       slot_flows      [   NUM_VSLOTS];
-  seg_cnt_t                        slot_segs       [   NUM_VSLOTS];
+  flow_cnt_t                       slot_flows        [      NUM_VSLOTS];
+  seg_cnt_t                        slot_segs         [      NUM_VSLOTS];
   logic        [     NUM_INTS-1:0] int_set;
 
-  cnt_inc_t                        cnt_inc         [ NUM_COUNTERS];
-  cnt_t                            counters        [ NUM_COUNTERS];
+  cnt_inc_t                        cnt_inc           [    NUM_COUNTERS];
+  cnt_t                            counters          [    NUM_COUNTERS];
   cnt_inc_t                        steps;
   cnt_inc_t                        issue_lanes;
   cnt_inc_t                        l1_misses;
@@ -167,16 +167,16 @@ module txd_ctrl
   cnt_inc_t                        l2_mshr_full;
 
   // Increment transport registers
-  cnt_inc_t                        cluster_inc_r   [ NUM_CLUSTERS] [NUM_CLUSTER_COUNTERS];
-  cnt_inc_t                        pair_inc_r      [CLUSTER_PAIRS] [NUM_CLUSTER_COUNTERS];
+  cnt_inc_t                        cluster_inc_r     [    NUM_CLUSTERS] [NUM_CLUSTER_COUNTERS];
+  cnt_inc_t                        pair_inc_r        [   CLUSTER_PAIRS] [NUM_CLUSTER_COUNTERS];
   logic        [     L2_BANKS-1:0] l2_miss_r;
   logic        [     L2_BANKS-1:0] l2_mshr_full_r;
-  cnt_inc_t                        l2_miss_part_r  [  BANK_GROUPS];
-  cnt_inc_t                        l2_full_part_r  [  BANK_GROUPS];
-  cnt_t                            cluster_counters[ NUM_CLUSTERS] [NUM_CLUSTER_COUNTERS];
+  cnt_inc_t                        l2_miss_part_r    [     BANK_GROUPS];
+  cnt_inc_t                        l2_full_part_r    [     BANK_GROUPS];
+  cnt_t                            cluster_counters  [    NUM_CLUSTERS] [NUM_CLUSTER_COUNTERS];
 
   // Parity log and reloads
-  cnt_t                            par_counters    [NUM_PAR_COUNTERS];
+  cnt_t                            par_counters      [NUM_PAR_COUNTERS];
   logic                            par_capture_valid;
   par_word_t                       par_capture;
   logic                            par_inject_done;
@@ -257,7 +257,7 @@ module txd_ctrl
     int_set[INT_TABLE_ERR] = (table_errs != '0);
     int_set[INT_CTX_READ_ERR] = i_err.ctx_read_err;
     int_set[INT_CTX_WRITE_ERR] = i_err.ctx_write_err;
-    int_set[INT_MALFORMED] = i_err.malformed || i_err.oversize;
+    int_set[INT_MALFORMED] = i_err.malformed;
     int_set[INT_RING] = i_ext_int_set[0];
     int_set[INT_RING_ERR] = i_ext_int_set[1];
     int_set[INT_INVALID_CTX] = i_err.invalid_ctx_start;
@@ -265,37 +265,37 @@ module txd_ctrl
   end
 
   txd_ctrl_regs u_regs (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_wr_valid        (wr_valid),
-      .i_wr_addr         (wr_addr),
-      .i_wr_data         (wr_data),
-      .i_wr_strb         (wr_strb),
-      .o_wr_err          (wr_err),
-      .i_rd_valid        (rd_valid),
-      .i_rd_addr         (rd_addr),
-      .o_rd_valid        (rd_resp_valid),
-      .o_rd_data         (rd_data),
-      .o_rd_err          (rd_err),
-      .o_ext_wr_valid    (o_ext_wr_valid),
-      .i_ext_wr_ok       (i_ext_wr_ok),
-      .o_ext_rd_valid    (o_ext_rd_valid),
-      .i_ext_rd_mapped   (i_ext_rd_mapped),
-      .i_ext_rd_data     (i_ext_rd_data),
-      .i_ready           (ready_r),
-      .i_slot_state      (slot_state),
-      .i_active_valid    (o_active_valid),
-      .i_active_slot     (o_active_slot),
-      .i_commit_busy     (commit_busy),
-      .i_ctx_clear_busy  (ctx_clear_busy),
-      .i_input_open      (input_open_r),
-      .i_epoch           (epoch),
-      .i_slot_epoch      (o_slot_epoch),
-      .i_slot_flows      (slot_flows),
-      .i_slot_segs       (slot_segs),
-      .i_counters        (counters),
-      .i_cluster_counters(cluster_counters),
-      .i_reload_busy     (reload_pending != '0),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_wr_valid         (wr_valid),
+      .i_wr_addr          (wr_addr),
+      .i_wr_data          (wr_data),
+      .i_wr_strb          (wr_strb),
+      .o_wr_err           (wr_err),
+      .i_rd_valid         (rd_valid),
+      .i_rd_addr          (rd_addr),
+      .o_rd_valid         (rd_resp_valid),
+      .o_rd_data          (rd_data),
+      .o_rd_err           (rd_err),
+      .o_ext_wr_valid     (o_ext_wr_valid),
+      .i_ext_wr_ok        (i_ext_wr_ok),
+      .o_ext_rd_valid     (o_ext_rd_valid),
+      .i_ext_rd_mapped    (i_ext_rd_mapped),
+      .i_ext_rd_data      (i_ext_rd_data),
+      .i_ready            (ready_r),
+      .i_slot_state       (slot_state),
+      .i_active_valid     (o_active_valid),
+      .i_active_slot      (o_active_slot),
+      .i_commit_busy      (commit_busy),
+      .i_ctx_clear_busy   (ctx_clear_busy),
+      .i_input_open       (input_open_r),
+      .i_epoch            (epoch),
+      .i_slot_epoch       (o_slot_epoch),
+      .i_slot_flows       (slot_flows),
+      .i_slot_segs        (slot_segs),
+      .i_counters         (counters),
+      .i_cluster_counters (cluster_counters),
+      .i_reload_busy      (reload_pending != '0),
       .i_par_counters     (par_counters),
       .i_par_capture_valid(par_capture_valid),
       .i_par_capture      (par_capture),
@@ -304,21 +304,21 @@ module txd_ctrl
       .o_par_capture_clear(par_capture_clear),
       .o_par_inject_wr    (par_inject_wr),
       .o_par_inject_data  (par_inject_data),
-      .i_int_set         (int_set),
-      .i_err_flow_valid  (i_err.ctx_read_err),
-      .i_err_flow        (i_err.ctx_read_err_flow),
-      .o_commit_start    (commit_start),
-      .o_commit_slot     (commit_slot),
-      .o_flow_adj        (flow_adj),
-      .o_flow_adj_slot   (flow_adj_slot),
-      .o_group_desc      (o_group_desc),
-      .o_profile         (o_profile),
-      .o_byte_limit      (o_byte_limit),
-      .o_warp_threshold  (o_warp_threshold),
-      .o_oldest_bound    (o_oldest_bound),
-      .o_ctx_base        (o_ctx_base),
-      .o_ctx_flows       (o_ctx_flows),
-      .o_irq             (o_irq)
+      .i_int_set          (int_set),
+      .i_err_flow_valid   (i_err.ctx_read_err),
+      .i_err_flow         (i_err.ctx_read_err_flow),
+      .o_commit_start     (commit_start),
+      .o_commit_slot      (commit_slot),
+      .o_flow_adj         (flow_adj),
+      .o_flow_adj_slot    (flow_adj_slot),
+      .o_group_desc       (o_group_desc),
+      .o_profile          (o_profile),
+      .o_byte_limit       (o_byte_limit),
+      .o_warp_threshold   (o_warp_threshold),
+      .o_oldest_bound     (o_oldest_bound),
+      .o_ctx_base         (o_ctx_base),
+      .o_ctx_flows        (o_ctx_flows),
+      .o_irq              (o_irq)
   );
 
   // Class map and hot-row line requests

@@ -1,4 +1,4 @@
-// Control unit parity testbench
+// Control unit testbench
 
 module tb_ctrl;
   import txd_pkg::*;
@@ -115,6 +115,7 @@ module tb_ctrl;
   int commit_rows;
   longint commit_done_cycle;
   int reload_requests;
+  err_pulse_t err_in;
 
   txd_ctrl u_dut (
       .i_clk                 (clk),
@@ -181,7 +182,7 @@ module tb_ctrl;
       .o_l2_sweep            (l2_sweep),
       .o_l2_sweep_slot       (l2_sweep_slot),
       .i_l2_sweep_done       (l2_sweep_done),
-      .i_err                 ('0),
+      .i_err                 (err_in),
       .i_cluster_stats       ('{default: '0}),
       .i_stat_seg_in         (1'b0),
       .i_stat_bytes_in       ('0),
@@ -411,6 +412,7 @@ module tb_ctrl;
     cluster_injected <= '0;
     l2_injected <= 1'b0;
     pulse_on_write = 1'b0;
+    err_in <= '0;
     reload_valid <= '0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       l1_report[c] <= '0;
@@ -864,6 +866,95 @@ module tb_ctrl;
     check(reload_requests == requests_before && class_seen.size() == 0, "reload of a free slot was run");
   endtask
 
+  // Error pulses: each sets only its own INT_STATUS cause and bumps only its own counter
+  typedef struct {
+    string name;
+    int    interrupt;
+    int    counter;
+  } err_case_t;
+
+  task automatic pulse_err(string name);
+    @(negedge clk);
+    case (name)
+      "table_read_err": err_in.table_read_err = 1'b1;
+      "table_err": err_in.table_err = 1'b1;
+      "ctx_read_err": begin
+        err_in.ctx_read_err = 1'b1;
+        err_in.ctx_read_err_flow = flow_id_t'(20'h5A3C1);
+      end
+      "ctx_write_err": err_in.ctx_write_err = 1'b1;
+      "malformed": err_in.malformed = 1'b1;
+      "oversize": err_in.oversize = 1'b1;
+      "zero_len": err_in.zero_len = 1'b1;
+      "invalid_ctx_start": err_in.invalid_ctx_start = 1'b1;
+      default: fail({"unknown error pulse ", name});
+    endcase
+    @(negedge clk);
+    err_in = '0;
+  endtask
+
+  localparam int ERR_COUNTERS[8] = '{
+      CNT_TABLE_READ_ERR,
+      CNT_TABLE_ERR,
+      CNT_CTX_READ_ERR,
+      CNT_CTX_WRITE_ERR,
+      CNT_MALFORMED,
+      CNT_OVERSIZE,
+      CNT_ZERO_LEN,
+      CNT_INVALID_CTX
+  };
+
+  task automatic run_errors();
+    err_case_t cases[$];
+    logic [31:0] count_before[8];
+    logic [31:0] value;
+    logic [1:0] resp;
+    $display("[%0d] error pulses, interrupt causes and counters", cycle);
+    cases.push_back('{"table_read_err", INT_TABLE_READ_ERR, CNT_TABLE_READ_ERR});
+    cases.push_back('{"table_err", INT_TABLE_ERR, CNT_TABLE_ERR});
+    cases.push_back('{"ctx_read_err", INT_CTX_READ_ERR, CNT_CTX_READ_ERR});
+    cases.push_back('{"ctx_write_err", INT_CTX_WRITE_ERR, CNT_CTX_WRITE_ERR});
+    cases.push_back('{"malformed", INT_MALFORMED, CNT_MALFORMED});
+    cases.push_back('{"oversize", -1, CNT_OVERSIZE});
+    cases.push_back('{"zero_len", -1, CNT_ZERO_LEN});
+    cases.push_back('{"invalid_ctx_start", INT_INVALID_CTX, CNT_INVALID_CTX});
+    reg_write(REG_INT_ENABLE, '1);
+
+    foreach (cases[i]) begin
+      logic [31:0] want_int;
+      want_int = (cases[i].interrupt < 0) ? 32'h0 : 32'h1 << cases[i].interrupt;
+      $display("[%0d] pulse %s", cycle, cases[i].name);
+      reg_write(REG_INT_STATUS, '1);
+      for (int n = 0; n < 8; n++) begin
+        reg_read(REG_CNT_BASE + 16'(4 * ERR_COUNTERS[n]), count_before[n], resp);
+      end
+      pulse_err(cases[i].name);
+      clocks(10);
+      expect_reg(REG_INT_STATUS, '1, want_int, {"INT_STATUS after ", cases[i].name});
+      check(irq == (want_int != 0), $sformatf("interrupt line %b after %s", irq, cases[i].name));
+      for (int n = 0; n < 8; n++) begin
+        logic [31:0] want = count_before[n] + ((ERR_COUNTERS[n] == cases[i].counter) ? 32'd1 : 32'd0);
+        expect_reg(REG_CNT_BASE + 16'(4 * ERR_COUNTERS[n]), '1, want, $sformatf(
+                   "CNT[%0d] after %s", ERR_COUNTERS[n], cases[i].name));
+      end
+      if (cases[i].name == "ctx_read_err") begin
+        expect_reg(REG_ERR_FLOW, 32'hF_FFFF, 32'h5_A3C1, "ERR_FLOW after a context read error");
+      end
+    end
+
+    // Oversize and zero-length together raise no cause
+    reg_write(REG_INT_STATUS, '1);
+    @(negedge clk);
+    err_in.oversize = 1'b1;
+    err_in.zero_len = 1'b1;
+    @(negedge clk);
+    err_in = '0;
+    clocks(10);
+    reg_read(REG_INT_STATUS, value, resp);
+    check(resp == 2'b00 && value == 32'h0, $sformatf("INT_STATUS 0x%08h after oversize and zero-length", value));
+    reg_write(REG_INT_ENABLE, 32'h0);
+  endtask
+
   initial begin
     int rounds;
     cycle = 0;
@@ -881,6 +972,7 @@ module tb_ctrl;
     if (mode == "inject" || mode == "all") run_inject();
     if (mode == "log" || mode == "all") run_log(rounds);
     if (mode == "reload" || mode == "all") run_reload();
+    if (mode == "errors" || mode == "all") run_errors();
     clocks(20);
     $display("[%0d] %0d checks", cycle, checks);
     if (errors == 0) $display("TEST PASSED");
