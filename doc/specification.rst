@@ -414,7 +414,7 @@ The position reports of a cluster pass through one queue, so a thread's page rep
 
 The context cache is 4-way set-associative with LRU replacement and write-back to a DRAM array indexed by flow ID. A context is pinned while its flow is scanning, has a segment whose done token has not yet left the match unit, or has a context transfer in flight. Flows that only have pending segments are not pinned and may be evicted. The manager tracks every write-back until its response, and a fetch of a flow whose write-back is outstanding is served from the write-back buffer or waits. Context misses are handled out of order across flows. Thread completions never wait behind a start that is blocked on a context miss or on lane credits. To keep that promise, segments finished by their last completion take the finish port ahead of segments that finish unscanned once two of them are waiting.
 
-The tags and way state of a set share one RAM row, which holds for each way the tag, the resident, busy and write-error bits, a count of started segments, a scan parity and the LRU age. The lookup reads the row in the cycle it selects a request, decides hit, fetch, write-back or retry in the next cycle and writes the row a cycle later. The two rows still on their way into the RAM are forwarded, so the lookup takes one request every cycle, even when consecutive requests fall in one set. Write-back responses and the replays of filled misses pass through the same lookup, so the row has a single writer. Drained done tokens and finished segments are counted in RAMs of their own, one row per set, each updated by a read-modify-write with the previous row forwarded. The lookup reads a copy of these counts, which can lag by two cycles, or by three for a drained token because the manager registers each drain as it arrives. A lagging count only keeps a way held a little longer. The group masks of scanning segments are kept the same way, one row per set. The start stages create up to two threads a cycle, one on each half of the clusters.
+The tags and way state of a set share one RAM row, which holds for each way the tag, the resident, busy and write-error bits, a count of started segments, a scan parity and the LRU age. The lookup reads the row in the cycle it selects a request, decides hit, fetch, write-back or retry in the next cycle and writes the row a cycle later. The two rows still on their way into the RAM are forwarded, so the lookup takes one request every cycle, even when consecutive requests fall in one set. Write-back responses and the replays of filled misses pass through the same lookup, so the row has a single writer. Drained done tokens and finished segments are counted in RAMs of their own, one row per set, each updated by a read-modify-write with the previous row forwarded. The lookup reads a copy of these counts, which can lag by two cycles, or by three for a drained token because the manager registers each drain as it arrives. A lagging count only keeps a way held a little longer. The group masks of scanning segments are kept the same way, one row per set. The start stages create up to two threads a cycle, one on each half of the clusters (the even clusters and the odd clusters). A thread created alone goes to the half that did not take the last thread created alone, unless that half has no cluster that can take it, and each half serves its clusters that can take a thread in turn, so single threads are spread evenly over all the clusters.
 
 A flow end marks the context invalid when its segment starts rather than when it finishes. Nothing can see the difference, because the scan holds the context until the finish.
 

@@ -158,9 +158,9 @@ module txd_fcm_create
           end
         end
       end
-      // Alternate the port of single threads
+      // Send the next single thread to the other port
       if (create_count == 3'd1) begin
-        prefer_port_r <= !port_fire[prefer_port_r];
+        prefer_port_r <= port_fire[0];
       end
     end
   end

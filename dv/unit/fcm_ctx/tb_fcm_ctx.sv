@@ -115,6 +115,7 @@ module tb_fcm_ctx;
   bit first_cycle;
   int slow_lanes;
   int max_lane_gap;
+  int min_cluster_share;
 
   // DUT ports
   logic init_done;
@@ -203,6 +204,7 @@ module tb_fcm_ctx;
   int flow_ctx[MAX_FLOWS];
   int flow_undrained[MAX_FLOWS];
   int lane_ended[NUM_CLUSTERS][NUM_LANES];
+  int cluster_creates[NUM_CLUSTERS];
   int gap_checks;
   int gap_max;
   longint gap_sum;
@@ -336,6 +338,7 @@ module tb_fcm_ctx;
       end
       for (int p = 0; p < NUM_PROFILES; p++) begin
         profile[s][p].count = (p == 63) ? 3'd0 : 3'(1 + (p + s) % 4);
+        if ($test$plusargs("one_group") && p != 63) profile[s][p].count = 3'd1;
         for (int g = 0; g < MAX_FLOW_GROUPS; g++) begin
           profile[s][p].groups[g] = 4'((p * 3 + g * 5 + s * 7) % 16);
         end
@@ -375,6 +378,7 @@ module tb_fcm_ctx;
     if (!$value$plusargs("max_init=%d", max_init)) max_init = 0;
     if (!$value$plusargs("slow_lanes=%d", slow_lanes)) slow_lanes = 0;
     if (!$value$plusargs("max_lane_gap=%d", max_lane_gap)) max_lane_gap = 0;
+    if (!$value$plusargs("min_cluster_share=%d", min_cluster_share)) min_cluster_share = 0;
     first_cycle = $test$plusargs("first_cycle");
     early_drain = $test$plusargs("early_drain");
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
@@ -773,6 +777,7 @@ module tb_fcm_ctx;
               if (max_lane_gap != 0 && gap > max_lane_gap) gap_misses++;
             end
             lane_busy[c][t.lane]++;
+            cluster_creates[c]++;
             if (lane_busy[c][t.lane] > LANE_THREADS) fail("lane holds more than its credits");
             ls.threads[g].err = chance(thread_err_pct);
             ls.threads[g].final_state = (ls.threads[g].state * 33 + id * 7 + g + 1) & 24'hFFFFFF;
@@ -1288,6 +1293,22 @@ module tb_fcm_ctx;
       if (gap_misses != 0) begin
         fail($sformatf("%0d threads went to a lane more than %0d above the least loaded one",
                        gap_misses, max_lane_gap));
+      end
+    end
+
+    // Threads per cluster, as a share of all threads created
+    if (creates != 0) begin
+      string shares;
+      shares = "";
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        shares = {shares, $sformatf(" %0d", cluster_creates[c])};
+      end
+      $display("tb_fcm_ctx: threads per cluster:%s", shares);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (longint'(cluster_creates[c]) * 100 < longint'(creates) * min_cluster_share) begin
+          fail($sformatf("cluster %0d took %0d of %0d threads, under %0d%%", c, cluster_creates[c], creates,
+                         min_cluster_share));
+        end
       end
     end
 
