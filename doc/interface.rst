@@ -121,7 +121,7 @@ One AXI4-Stream packet is one segment of one flow. A flow is a TCP connection as
 TKEEP must be contiguous from bit 0, and only the last beat may be partial. The following packets are still accepted and released in their flow's order:
 
 * A zero-length packet is one beat with TKEEP all zero and TLAST. It is a legal segment of length 0. It takes its place in the flow's order, applies its flow_start and flow_end, runs no scan and is released as one beat with TKEEP zero. It is counted in CNT_ZERO_LEN. Use it to end a flow that closes without payload.
-* A malformed packet has a beat whose TKEEP is not contiguous from bit 0, or a partial beat before TLAST. The bytes of each beat up to its highest set TKEEP bit are kept as received, holes included. The packet is not scanned, applies its flow flags, advances the flow's byte offset by its kept length, and is released with the malformed flag. It is counted in CNT_MALFORMED and raises INT_MALFORMED.
+* A malformed packet has a beat whose TKEEP is not contiguous from bit 0, or a partial beat before TLAST. The bytes of each beat up to its highest set TKEEP bit are kept as received, holes included, and the kept bytes of all its beats are joined in order into a segment of the kept length. The packet is not scanned, applies its flow flags, advances the flow's byte offset by its kept length, and is released with the malformed flag. It is counted in CNT_MALFORMED and raises INT_MALFORMED.
 * An oversize packet has more than 65,535 bytes. The first 65,535 bytes are kept and scanned, the rest are discarded, and the packet is released with the truncated flag. It is counted in CNT_OVERSIZE.
 
 The service class of a flow is taken from the segment that started it. Later segments' svc fields are ignored. Every segment advances its flow's byte offset, and its byte count since binding, by its kept length, whether it is scanned or not, except a segment released unscanned because its context set is held by write errors.
@@ -129,7 +129,7 @@ The service class of a flow is taken from the segment that started it. Later seg
 Packet output
 -------------
 
-Every accepted packet leaves on the packet output exactly once, after its scan and all its events. Bytes leave as they arrived, 64 per beat, with TKEEP set for the bytes of the segment.
+Every accepted packet leaves on the packet output exactly once, after its scan and all its events. The bytes of the segment leave in order, 64 per beat. Every beat but the last is full, and the last beat has TKEEP set for its bytes only, contiguous from bit 0. A malformed packet therefore leaves in another beat layout than it arrived in (beats with TKEEP 0xFF, all ones and 0x3 keep 74 bytes, which leave as a full beat and a beat with TKEEP 0x3FF).
 
 .. list-table:: Output TUSER
    :header-rows: 1

@@ -402,7 +402,7 @@ The macro models in ``rtl/lib/macros/`` carry the platform's names and pins, and
 Flows and segments
 ------------------
 
-The ingress cuts the input into segments, one per packet, allocates 256-byte pages from a free list and writes each 64-byte beat as one row of the payload buffer. Row *r* of page *p* is in bank (4p + r) mod 16, so the two rows of a window that crosses a row boundary, or a page boundary, are always in different banks and are read in the same cycle. The requesters of the banks are the ingress write port, the egress read port and two window-fetch ports per cluster. The ingress write always wins its bank and the egress read comes next, while the window ports take turns in a rotating order. A stream moves to a new bank every row, so a window rarely waits. Once the oldest waiting window has waited four cycles, both row ports are held for one cycle so that it is served. A read answers exactly three cycles after it is granted.
+The ingress cuts the input into segments, one per packet, allocates 256-byte pages from a free list and writes each 64-byte beat as one row of the payload buffer. The kept bytes of a malformed packet are packed into rows without gaps as they arrive. The bytes that do not yet fill a row wait in a carry register, so every segment is stored as full rows and one last partial row, and its length is exact. A last beat whose bytes complete two rows is held at the input for one cycle while the first of them is written. Row *r* of page *p* is in bank (4p + r) mod 16, so the two rows of a window that crosses a row boundary, or a page boundary, are always in different banks and are read in the same cycle. The requesters of the banks are the ingress write port, the egress read port and two window-fetch ports per cluster. The ingress write always wins its bank and the egress read comes next, while the window ports take turns in a rotating order. A stream moves to a new bank every row, so a window rarely waits. Once the oldest waiting window has waited four cycles, both row ports are held for one cycle so that it is served. A read answers exactly three cycles after it is granted.
 
 The ingress owns the per-flow pending lists in its pending-flow table, which is 4-way set-associative on the flow ID with 4,096 entries. An entry exists while its flow is busy or has pending segments. It holds the head and tail of the flow's list of segment descriptors and the busy flag, which is the segment lock. An arrival appends to the list. If the flow is not busy and its list was empty, the flow enters the start queue, a FIFO with at most one entry per flow. An arrival whose set is full waits and the ingress backpressures. The wait is bounded because entries free as flows finish. The table RAM is split into four banks by the low set bits, and two operations run per cycle when they fall in different banks: an arrival or a start-queue pop on one path, and a segment finish on the other. A segment that fits in one page records that page as its second page as well.
 

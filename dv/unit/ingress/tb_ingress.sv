@@ -20,6 +20,8 @@ module tb_ingress;
     int len;
     logic [STREAM_W-1:0] data[$];
     logic [KEEP_W-1:0] keep[$];
+    byte kept[$];
+    int taken;
     int rows;
     int rows_seen;
     int pages[$];
@@ -90,6 +92,7 @@ module tb_ingress;
   int release_max;
   int malformed_pct;
   int zero_pct;
+  bit directed;
 
   // Run state
   int cycle;
@@ -101,7 +104,7 @@ module tb_ingress;
   bit flow_busy[MAX_FLOWS];
   int send_packet;
   int send_beat;
-  int row_owed[$];
+  int row_packet;
   int arrival_owed[$];
   int seg_owner[NUM_SEGS];
   int page_owner[NUM_PAGES];
@@ -202,10 +205,33 @@ module tb_ingress;
     end
   endfunction
 
-  // Kept length: whole middle beats, the last up to its highest TKEEP bit
-  function automatic packet_t make_packet(int index);
+  // Highest set TKEEP bit plus one
+  function automatic int keep_top(logic [KEEP_W-1:0] keep);
+    int top;
+    top = 0;
+    for (int i = 0; i < KEEP_W; i++) if (keep[i]) top = i + 1;
+    return top;
+  endfunction
+
+  function automatic bit keep_contiguous(logic [KEEP_W-1:0] keep);
+    return keep == KEEP_W'((65'd1 << keep_top(keep)) - 1);
+  endfunction
+
+  // Kept bytes: each beat up to its highest TKEEP bit, holes included, joined
+  // in order. A segment is stored packed, as full rows and a last partial row.
+  function automatic void add_beat(packet_t pkt, logic [STREAM_W-1:0] data, logic [KEEP_W-1:0] keep, bit last);
+    int top;
+    top = keep_top(keep);
+    if (!keep_contiguous(keep) || (!last && top != KEEP_W)) pkt.malformed = 1'b1;
+    for (int i = 0; i < top; i++) pkt.kept.push_back(data[8*i+:8]);
+    pkt.len = pkt.kept.size();
+    pkt.rows = (pkt.len + ROW_BYTES - 1) / ROW_BYTES;
+    pkt.data.push_back(data);
+    pkt.keep.push_back(keep);
+  endfunction
+
+  function automatic packet_t new_packet(int index);
     packet_t pkt;
-    int beats;
     pkt = new();
     pkt.index = index;
     pkt.flow = $urandom_range(num_flows - 1);
@@ -214,43 +240,104 @@ module tb_ingress;
     pkt.flow_end = ($urandom_range(9) == 0);
     pkt.malformed = 1'b0;
     pkt.len = 0;
+    pkt.taken = 0;
     pkt.rows = 0;
     pkt.rows_seen = 0;
     pkt.seg_id = -1;
+    return pkt;
+  endfunction
+
+  function automatic logic [STREAM_W-1:0] random_data();
+    logic [STREAM_W-1:0] data;
+    for (int i = 0; i < STREAM_W / 32; i++) data[32*i+:32] = $urandom;
+    return data;
+  endfunction
+
+  // Malformed middle beats either punch holes below a set top bit or stop short
+  function automatic packet_t make_packet(int index);
+    packet_t pkt;
+    int beats;
+    pkt = new_packet(index);
     if ($urandom_range(99) < zero_pct) begin
-      pkt.data.push_back('0);
-      pkt.keep.push_back('0);
+      add_beat(pkt, '0, '0, 1'b1);
       return pkt;
     end
     beats = $urandom_range(max_beats, 1);
     for (int b = 0; b < beats; b++) begin
-      logic [STREAM_W-1:0] data;
       logic [KEEP_W-1:0] keep;
       int top;
-      for (int i = 0; i < STREAM_W / 32; i++) data[32*i+:32] = $urandom;
       if (b < beats - 1) begin
         keep = '1;
         if ($urandom_range(999) < malformed_pct) begin
           keep = {1'b1, 31'($urandom), 32'($urandom)} & ~(KEEP_W'(1) << $urandom_range(KEEP_W - 2));
-          pkt.malformed = 1'b1;
+        end else if ($urandom_range(999) < malformed_pct) begin
+          top  = $urandom_range(KEEP_W - 1);
+          keep = KEEP_W'((65'd1 << top) - 1);
+          if (top > 2 && $urandom_range(1) == 0) keep &= ~(KEEP_W'(1) << $urandom_range(top - 2));
         end
-        pkt.len += ROW_BYTES;
-        pkt.rows++;
       end else begin
         top = $urandom_range(KEEP_W);
         keep = (top == 0) ? '0 : KEEP_W'((65'd1 << top) - 1);
         if (top > 2 && $urandom_range(99) < malformed_pct) begin
           keep &= ~(KEEP_W'(1) << $urandom_range(top - 2));
-          pkt.malformed = 1'b1;
         end
-        pkt.len += top;
-        if (top != 0) pkt.rows++;
       end
-      pkt.data.push_back(data);
-      pkt.keep.push_back(keep);
+      add_beat(pkt, random_data(), keep, b == beats - 1);
     end
     return pkt;
   endfunction
+
+  // Directed packets, each given as the TKEEP of its beats
+  function automatic packet_t fixed_packet(int index, int flow, logic [KEEP_W-1:0] keeps[$]);
+    packet_t pkt;
+    pkt = new_packet(index);
+    pkt.flow = flow;
+    pkt.flow_start = (index == 0);
+    pkt.flow_end = 1'b0;
+    foreach (keeps[b]) add_beat(pkt, random_data(), keeps[b], b == keeps.size() - 1);
+    return pkt;
+  endfunction
+
+  task automatic make_directed();
+    logic [KEEP_W-1:0] ones;
+    logic [KEEP_W-1:0] keeps[$];
+    ones = '1;
+
+    // Partial first beat: 8 + 64 + 2 kept bytes, then a well-formed segment of 3
+    keeps = '{64'hFF, ones, 64'h3};
+    packets.push_back(fixed_packet(packets.size(), 0, keeps));
+    keeps = '{64'h7};
+    packets.push_back(fixed_packet(packets.size(), 0, keeps));
+
+    // A last beat that completes two rows
+    keeps = '{64'hF, ones};
+    packets.push_back(fixed_packet(packets.size(), 1, keeps));
+    keeps = '{64'h1, ones, 64'hFFFF_FFFF_FFFF_FFFE, ones >> 1};
+    packets.push_back(fixed_packet(packets.size(), 1, keeps));
+
+    // Empty middle beats, alone and before bytes
+    keeps = '{64'h0, 64'h0};
+    packets.push_back(fixed_packet(packets.size(), 2, keeps));
+    keeps = '{64'h0, 64'h0, 64'h1F};
+    packets.push_back(fixed_packet(packets.size(), 2, keeps));
+    keeps = '{64'h0};
+    packets.push_back(fixed_packet(packets.size(), 2, keeps));
+
+    // Short beats over several pages, with a hole, and then full beats again
+    keeps.delete();
+    for (int b = 0; b < 11; b++) keeps.push_back(KEEP_W'((65'd1 << (37 + 2 * b)) - 1));
+    keeps[4][5] = 1'b0;
+    keeps.push_back(ones);
+    keeps.push_back(64'h3FF);
+    packets.push_back(fixed_packet(packets.size(), 3, keeps));
+    keeps = '{ones, ones, ones, ones, ones, 64'h1};
+    packets.push_back(fixed_packet(packets.size(), 3, keeps));
+    num_packets = packets.size();
+    foreach (packets[i]) begin
+      $display("tb_ingress: directed packet %0d on flow %0d, %0d beats, %0d kept bytes, malformed %0d", i,
+               packets[i].flow, packets[i].data.size(), packets[i].len, packets[i].malformed);
+    end
+  endtask
 
   function automatic seg_desc_t expected_desc(packet_t pkt);
     seg_desc_t desc;
@@ -297,12 +384,13 @@ module tb_ingress;
     if (!$value$plusargs("release_max=%d", release_max)) release_max = 20;
     if (!$value$plusargs("malformed=%d", malformed_pct)) malformed_pct = 3;
     if (!$value$plusargs("zero=%d", zero_pct)) zero_pct = 5;
+    directed = $test$plusargs("directed");
     if (num_flows > MAX_FLOWS) num_flows = MAX_FLOWS;
+    pick_flows();
+    if (directed) make_directed();
+    else for (int i = 0; i < num_packets; i++) packets.push_back(make_packet(i));
     $display("tb_ingress: %0d packets on %0d flows (%0d in one set), up to %0d beats, %0d pages",
              num_packets, num_flows, same_set, max_beats, NUM_PAGES);
-
-    pick_flows();
-    for (int i = 0; i < num_packets; i++) packets.push_back(make_packet(i));
     for (int s = 0; s < NUM_SEGS; s++) seg_owner[s] = -1;
     for (int p = 0; p < NUM_PAGES; p++) page_owner[p] = -1;
 
@@ -328,6 +416,7 @@ module tb_ingress;
     running = 1'b0;
     send_packet = 0;
     send_beat = 0;
+    row_packet = 0;
     done_count = 0;
 
     // Reset, then wait for the free lists and the table to clear
@@ -456,21 +545,27 @@ module tb_ingress;
       page_free_taken = page_free_valid && page_free_ready;
       seg_free_taken = seg_free_valid && seg_free_ready;
 
-      // Accepted beats owe a row, and last beats a new segment
+      // Accepted beats bring their kept bytes, and last beats a new segment
       if (beat_taken) begin
-        if (!(s_axis_tlast && s_axis_tkeep == '0)) row_owed.push_back(send_packet);
+        packets[send_packet].taken += keep_top(s_axis_tkeep);
         if (s_axis_tlast) arrival_owed.push_back(send_packet);
       end
 
       // Rows go to the packet's pages in order, four to a page, and a new
-      // page is linked from the one before
+      // page is linked from the one before. A row holds the next 64 kept bytes
+      // of the packet, and is written only once they have all been accepted.
+      while (row_packet < num_packets && packets[row_packet].rows_seen == packets[row_packet].rows) row_packet++;
       if (pb_wr_valid && pb_wr_ready) begin
-        if (row_owed.size() == 0) begin
-          fail("row written with no beat owed");
+        if (row_packet == num_packets) begin
+          fail("row written with no packet owed a row");
+        end else if (packets[row_packet].taken < (packets[row_packet].rows_seen + 1) * ROW_BYTES &&
+                     packets[row_packet].taken < packets[row_packet].len) begin
+          fail($sformatf("packet %0d row %0d written with only %0d bytes accepted", row_packet,
+                         packets[row_packet].rows_seen, packets[row_packet].taken));
         end else begin
           packet_t pkt;
           int row;
-          pkt = packets[row_owed[0]];
+          pkt = packets[row_packet];
           row = pkt.rows_seen;
           if (row % ROWS == 0) begin
             if (page_owner[pb_wr.page] != -1) begin
@@ -498,10 +593,15 @@ module tb_ingress;
           if (int'(pb_wr.row) != row % ROWS) begin
             fail($sformatf("packet %0d row %0d: written as row %0d", pkt.index, row, pb_wr.row));
           end
-          if (pb_wr.data !== pkt.data[row]) fail($sformatf("packet %0d row %0d: data wrong", pkt.index, row));
+          for (int b = 0; b < ROW_BYTES && row * ROW_BYTES + b < pkt.len; b++) begin
+            if (pb_wr.data[8*b+:8] !== pkt.kept[row*ROW_BYTES+b]) begin
+              fail($sformatf("packet %0d row %0d byte %0d: 0x%02h, expected 0x%02h", pkt.index, row, b,
+                             pb_wr.data[8*b+:8], pkt.kept[row*ROW_BYTES+b]));
+              break;
+            end
+          end
           pkt.rows_seen++;
           rows_checked++;
-          void'(row_owed.pop_front());
         end
       end else if (pb_link_wr_valid) begin
         fail("link written without a row");
@@ -525,9 +625,11 @@ module tb_ingress;
           flow_waiting[pkt.flow].push_back(pkt.index);
           if (flow_waiting[pkt.flow].size() > max_pending) max_pending = flow_waiting[pkt.flow].size();
           if (pkt.malformed) malformed_seen++;
-          if (pkt.len == 0) zero_seen++;
+          if (pkt.len == 0 && !pkt.malformed) zero_seen++;
           if (err_malformed != pkt.malformed) fail($sformatf("packet %0d: malformed pulse %0d", pkt.index, err_malformed));
-          if (err_zero_len != (pkt.len == 0)) fail($sformatf("packet %0d: zero-length pulse %0d", pkt.index, err_zero_len));
+          if (err_zero_len != (pkt.len == 0 && !pkt.malformed)) begin
+            fail($sformatf("packet %0d: zero-length pulse %0d", pkt.index, err_zero_len));
+          end
           if (seg_new_len != offset_t'(pkt.len)) begin
             fail($sformatf("packet %0d: new segment length %0d, expected %0d", pkt.index, seg_new_len, pkt.len));
           end
