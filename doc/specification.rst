@@ -402,7 +402,7 @@ The macro models in ``rtl/lib/macros/`` carry the platform's names and pins, and
 Flows and segments
 ------------------
 
-The ingress cuts the input into segments, one per packet, allocates 256-byte pages from a free list and writes each 64-byte beat as one row of the payload buffer. Row *r* of page *p* is in bank (4p + r) mod 16, so the two rows of a window that crosses a row boundary, or a page boundary, are always in different banks and are read in the same cycle. The requesters of the banks are the ingress write port, the egress read port and two window-fetch ports per cluster. The ingress write always wins its bank and the egress read comes next, while the window ports take turns in a rotating order. A stream moves to a new bank every row, so a window rarely waits. Once the oldest waiting window has waited four cycles, both row ports are held for one cycle so that it is served. A read answers exactly three cycles after it is granted.
+The ingress cuts the input into segments, one per packet, allocates 256-byte pages from a free list and writes each 64-byte beat as one row of the payload buffer. The kept bytes of a malformed packet are packed into rows without gaps as they arrive. The bytes that do not yet fill a row wait in a carry register, so every segment is stored as full rows and one last partial row, and its length is exact. A last beat whose bytes complete two rows is held at the input for one cycle while the first of them is written. Row *r* of page *p* is in bank (4p + r) mod 16, so the two rows of a window that crosses a row boundary, or a page boundary, are always in different banks and are read in the same cycle. The requesters of the banks are the ingress write port, the egress read port and two window-fetch ports per cluster. The ingress write always wins its bank and the egress read comes next, while the window ports take turns in a rotating order. A stream moves to a new bank every row, so a window rarely waits. Once the oldest waiting window has waited four cycles, both row ports are held for one cycle so that it is served. A read answers exactly three cycles after it is granted.
 
 The ingress owns the per-flow pending lists in its pending-flow table, which is 4-way set-associative on the flow ID with 4,096 entries. An entry exists while its flow is busy or has pending segments. It holds the head and tail of the flow's list of segment descriptors and the busy flag, which is the segment lock. An arrival appends to the list. If the flow is not busy and its list was empty, the flow enters the start queue, a FIFO with at most one entry per flow. An arrival whose set is full waits and the ingress backpressures. The wait is bounded because entries free as flows finish. The table RAM is split into four banks by the low set bits, and two operations run per cycle when they fall in different banks: an arrival or a start-queue pop on one path, and a segment finish on the other. A segment that fits in one page records that page as its second page as well.
 
@@ -414,7 +414,7 @@ The position reports of a cluster pass through one queue, so a thread's page rep
 
 The context cache is 4-way set-associative with LRU replacement and write-back to a DRAM array indexed by flow ID. A context is pinned while its flow is scanning, has a segment whose done token has not yet left the match unit, or has a context transfer in flight. Flows that only have pending segments are not pinned and may be evicted. The manager tracks every write-back until its response, and a fetch of a flow whose write-back is outstanding is served from the write-back buffer or waits. Context misses are handled out of order across flows. Thread completions never wait behind a start that is blocked on a context miss or on lane credits. To keep that promise, segments finished by their last completion take the finish port ahead of segments that finish unscanned once two of them are waiting.
 
-The tags and way state of a set share one RAM row, which holds for each way the tag, the resident, busy and write-error bits, a count of started segments, a scan parity and the LRU age. The lookup reads the row in the cycle it selects a request, decides hit, fetch, write-back or retry in the next cycle and writes the row a cycle later. The two rows still on their way into the RAM are forwarded, so the lookup takes one request every cycle, even when consecutive requests fall in one set. Write-back responses and the replays of filled misses pass through the same lookup, so the row has a single writer. Drained done tokens and finished segments are counted in RAMs of their own, one row per set, each updated by a read-modify-write with the previous row forwarded. The lookup reads a copy of these counts, which can lag by two cycles, or by three for a drained token because the manager registers each drain as it arrives. A lagging count only keeps a way held a little longer. The group masks of scanning segments are kept the same way, one row per set. The start stages create up to two threads a cycle, one on each half of the clusters.
+The tags and way state of a set share one RAM row, which holds for each way the tag, the resident, busy and write-error bits, a count of started segments, a scan parity and the LRU age. The lookup reads the row in the cycle it selects a request, decides hit, fetch, write-back or retry in the next cycle and writes the row a cycle later. The two rows still on their way into the RAM are forwarded, so the lookup takes one request every cycle, even when consecutive requests fall in one set. Write-back responses and the replays of filled misses pass through the same lookup, so the row has a single writer. Drained done tokens and finished segments are counted in RAMs of their own, one row per set, each updated by a read-modify-write with the previous row forwarded. The lookup reads a copy of these counts, which can lag by two cycles, or by three for a drained token because the manager registers each drain as it arrives. A lagging count only keeps a way held a little longer. The group masks of scanning segments are kept the same way, one row per set. The start stages create up to two threads a cycle, one on each half of the clusters (the even clusters and the odd clusters). A thread created alone goes to the half that did not take the last thread created alone, unless that half has no cluster that can take it, and each half serves its clusters that can take a thread in turn, so single threads are spread evenly over all the clusters.
 
 A flow end marks the context invalid when its segment starts rather than when it finishes. Nothing can see the difference, because the scan holds the context until the finish.
 
