@@ -403,6 +403,51 @@ def generate(node, rng, depth=0):
     return b"".join(generate(node[1], rng, depth + 1) for _ in range(rng.randint(low, max(low, high))))
 
 
+def shape(node, rng, depth=0):
+    """Byte sets of one string of the rule, with its alternatives and repeat counts drawn as in
+    generate(). The testbench picks a fresh byte from each set every time it plants the rule."""
+    kind = node[0]
+    if kind == "set":
+        return [node[1]]
+    if kind == "cat":
+        return [mask for item in node[1] for mask in shape(item, rng, depth)]
+    if kind == "alt":
+        return shape(rng.choice(node[1]), rng, depth)
+    low = 1 if kind == "plus" else 0
+    high = 1 if kind == "opt" else (3 if depth < 3 else low)
+    return [mask for _ in range(rng.randint(low, max(low, high))) for mask in shape(node[1], rng, depth + 1)]
+
+
+def fixed_shape(node):
+    """True when every string of the rule has the same byte sets, so one shape covers the rule."""
+    if node[0] == "set":
+        return True
+    if node[0] == "cat":
+        return all(fixed_shape(item) for item in node[1])
+    return False
+
+
+def plant_rule_lines(profiles, nodes, seed, shapes_per_rule=8, longest=512):
+    """Lines of plant_rules.txt: S INDEX MASK for each byte set, then R SVC RULE INDEX... for each
+    shape of every rule of the service class's groups, rules numbered from 0 within the class."""
+    rng = random.Random(seed)
+    sets = {}
+    lines = []
+    for svc, groups in sorted(profiles.items(), key=lambda item: int(item[0])):
+        number = 0
+        for node in (node for gid in groups for node in nodes[gid]):
+            count = 1 if fixed_shape(node) else shapes_per_rule
+            shapes = {tuple(shape(node, rng)) for _ in range(count)}
+            shapes = [masks for masks in sorted(shapes) if 0 < len(masks) <= longest and all(masks)]
+            if not shapes:
+                continue
+            for masks in shapes:
+                indexes = [sets.setdefault(mask, len(sets)) for mask in masks]
+                lines.append(f"R {int(svc):x} {number:x} " + " ".join(f"{index:x}" for index in indexes))
+            number += 1
+    return [f"S {index:x} {mask:064x}" for mask, index in sets.items()] + lines
+
+
 # ---------------------------------------------------------------------------
 # DRAM image
 
@@ -764,6 +809,9 @@ def write_case(case_path, out_dir):
     expect_states.txt  FLOW_ID GIDX STATE, decimal, saved states of the flows left open
     plants.txt       SVC HEXBYTES, strings that match a rule of the service class's groups, for
                      traffic made by the testbench
+    plant_rules.txt  S INDEX MASK, a byte set as a 256-bit mask with byte 0 in bit 0, and
+                     R SVC RULE INDEX..., the byte sets of one string of a rule of the service
+                     class's groups (rules with alternatives or repeats have several such lines)
     openers.txt      SVC HEXBYTES, the first bytes of the case's flows of that service class
     groups.txt       SLOT GROUP STATES CLASSES RULES, decimal, one line per group built
     """
@@ -864,6 +912,10 @@ def write_case(case_path, out_dir):
                 plants.append(f"{int(svc):x} {text.hex()}")
                 count += 1
     write_lines(os.path.join(out_dir, "plants.txt"), plants)
+    rule_lines = plant_rule_lines(slots[0]["profiles"], slots[0]["nodes"], case.get("seed", 1) + 1)
+    write_lines(os.path.join(out_dir, "plant_rules.txt"), rule_lines)
+    log(f"plant rules: {sum(line.startswith('R') for line in rule_lines)} shapes, "
+        f"{sum(line.startswith('S') for line in rule_lines)} byte sets")
     openers = {spec.get("svc", 0): spec["first_bytes"] for spec in case.get("flows", []) if "first_bytes" in spec}
     write_lines(os.path.join(out_dir, "openers.txt"), [f"{svc:x} {text}" for svc, text in sorted(openers.items())])
     log(f"expected: {len(matches)} matches, {len(states)} open group states")

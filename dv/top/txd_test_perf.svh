@@ -433,12 +433,14 @@ class txd_test_perf;
     target_conditions();
     group_states_min = 31000;
     group_states_max = 34000;
+    cfg.plant_rules = 1'b1;
     bring_up();
     fork
       feed();
       watch_completions();
     join_none
     measure("throughput", steps, share);
+    tb_note($sformatf("throughput: %0d different rules planted since the traffic started", gen.rules_drawn.num()));
     watching = 1'b0;
     finish_window();
     if (steps < 62.5) begin

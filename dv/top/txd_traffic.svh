@@ -28,6 +28,10 @@ class txd_traffic_cfg;
   // spread_plants set, over the whole traffic by whole strings in a random share of the segments
   int unsigned plant_per_mille = 10;
   bit spread_plants = 1'b0;
+
+  // Draw each plant from every rule of the service class's groups, with a fresh byte for each
+  // class or wildcard, in place of the case's fixed match strings
+  bit plant_rules = 1'b0;
   int unsigned straddle_pct = 5;
   int unsigned end_pct = 10;
   int unsigned no_start_pct = 2;
@@ -356,6 +360,15 @@ class txd_traffic_gen;
   byte openers[int unsigned][$];
   byte poison[int unsigned][$][$];
   int unsigned next_error_flow;
+
+  // Byte sets and rule shapes of plant_rules.txt
+  byte set_members[int unsigned][$];
+  int unsigned shape_sets[$];
+  int unsigned shape_first[$];
+  int unsigned shape_size[$];
+  int unsigned rule_first[int unsigned][$];
+  int unsigned rule_shapes[int unsigned][$];
+  bit rules_drawn[longint unsigned];
   int unsigned oversize_used;
 
   // Statistics of what was made
@@ -423,11 +436,90 @@ class txd_traffic_gen;
     return count;
   endfunction
 
+  // Split a line into its words
+  function void split_words(string text, output string words[$]);
+    string word = "";
+    words.delete();
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] inside {" ", "\t", "\n", "\r"}) begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(text[i])};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+  endfunction
+
+  // Read the S and R lines of plant_rules.txt
+  function int load_rules(string path);
+    int fd = $fopen(path, "r");
+    string text;
+    string words[$];
+    int count = 0;
+    if (fd == 0) return -1;
+    while ($fgets(text, fd)) begin
+      split_words(text, words);
+      if (words.size() == 3 && words[0] == "S") begin
+        bit [255:0] mask;
+        byte members[$];
+        void'($sscanf(words[2], "%h", mask));
+        for (int value = 0; value < 256; value++) if (mask[value]) members.push_back(byte'(value));
+        set_members[words[1].atohex()] = members;
+      end else if (words.size() >= 4 && words[0] == "R") begin
+        int unsigned svc = words[1].atohex();
+        int unsigned rule = words[2].atohex();
+        int unsigned firsts[$];
+        int unsigned counts[$];
+
+        // Start a rule at its first shape, else add the shape to it
+        if (rule_first.exists(svc)) begin
+          firsts = rule_first[svc];
+          counts = rule_shapes[svc];
+        end
+        if (rule == firsts.size()) begin
+          firsts.push_back(shape_first.size());
+          counts.push_back(0);
+        end else if (rule + 1 != firsts.size()) begin
+          tb_error({"plant_rules.txt: rule out of order in ", text});
+          continue;
+        end
+        counts[rule]++;
+        rule_first[svc] = firsts;
+        rule_shapes[svc] = counts;
+
+        shape_first.push_back(shape_sets.size());
+        shape_size.push_back(words.size() - 3);
+        for (int i = 3; i < words.size(); i++) begin
+          int unsigned index = words[i].atohex();
+          if (!set_members.exists(index) || set_members[index].size() == 0) begin
+            tb_error({"plant_rules.txt: unknown or empty byte set in ", text});
+          end
+          shape_sets.push_back(index);
+        end
+        count++;
+      end
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
   function bit load(string dir);
     int count = load_strings({dir, "/plants.txt"}, 1'b0);
     if (count <= 0) begin
       tb_error({"no match strings in ", dir, "/plants.txt"});
       return 1'b0;
+    end
+    if (cfg.plant_rules) begin
+      int shapes = load_rules({dir, "/plant_rules.txt"});
+      int unsigned rules = 0;
+      if (shapes <= 0) begin
+        tb_error({"no rule shapes in ", dir, "/plant_rules.txt"});
+        return 1'b0;
+      end
+      foreach (rule_first[svc]) rules += rule_first[svc].size();
+      tb_note($sformatf("traffic: plants drawn from %0d rules (%0d shapes, %0d byte sets) of %0d service classes",
+                        rules, shapes, set_members.num(), rule_first.num()));
     end
     void'(load_strings({dir, "/openers.txt"}, 1'b1));
     tb_note($sformatf("traffic: %0d match strings for %0d service classes, %0d openers", count,
@@ -547,6 +639,29 @@ class txd_traffic_gen;
     return seg;
   endfunction
 
+  function bit has_plants(int unsigned svc);
+    if (cfg.plant_rules) return rule_first.exists(svc) && rule_first[svc].size() > 0;
+    return plants.exists(svc);
+  endfunction
+
+  // A fixed match string of the case, or a fresh string of a rule drawn from all of the class's rules
+  function void pick_plant(int unsigned svc, output byte text[$]);
+    int unsigned rule;
+    int unsigned shape;
+    if (!cfg.plant_rules) begin
+      text = plants[svc][$urandom_range(plants[svc].size() - 1)];
+      return;
+    end
+    text.delete();
+    rule = $urandom_range(rule_first[svc].size() - 1);
+    shape = rule_first[svc][rule] + $urandom_range(rule_shapes[svc][rule] - 1);
+    rules_drawn[longint'(svc) << 32 | rule] = 1'b1;
+    for (int i = 0; i < shape_size[shape]; i++) begin
+      int unsigned index = shape_sets[shape_first[shape] + i];
+      text.push_back(set_members[index][$urandom_range(set_members[index].size() - 1)]);
+    end
+  endfunction
+
   // Random bytes with matches planted at the configured rate
   function void fill_bytes(txd_seg seg, int unsigned length);
     int unsigned target;
@@ -557,10 +672,11 @@ class txd_traffic_gen;
       spread_plant(seg, length);
       return;
     end
-    if (!plants.exists(seg.svc) || length == 0) return;
+    if (!has_plants(seg.svc) || length == 0) return;
     target = (length * cfg.plant_per_mille + $urandom_range(999)) / 1000;
     while (planted < target && tries++ < 20) begin
-      byte text[$] = plants[seg.svc][$urandom_range(plants[seg.svc].size() - 1)];
+      byte text[$];
+      pick_plant(seg.svc, text);
       if (text.size() > length) continue;
       place(seg, $urandom_range(length - text.size()), text);
       planted += text.size();
@@ -578,10 +694,12 @@ class txd_traffic_gen;
     int unsigned offset = 0;
     int unsigned spare;
     plant_credit += real'(length) * real'(cfg.plant_per_mille) / 1000.0;
-    if (!plants.exists(seg.svc) || length == 0) return;
+    if (!has_plants(seg.svc) || length == 0) return;
     forever begin
-      byte text[$] = plants[seg.svc][$urandom_range(plants[seg.svc].size() - 1)];
-      real chance = plant_credit / real'(text.size());
+      byte text[$];
+      real chance;
+      pick_plant(seg.svc, text);
+      chance = plant_credit / real'(text.size());
       if (text.size() == 0 || total + text.size() > length) break;
       if (chance < 1.0 && real'($urandom_range(999_999)) >= chance * 1_000_000.0) break;
       picked.push_back(text);
