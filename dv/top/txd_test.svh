@@ -77,6 +77,7 @@ class txd_test;
       "counters": run_counters();
       "version": run_version();
       "version_mid": run_version_mid();
+      "retire": txd_test_retire::run_test(env, name);
       "stale_ctx": txd_test_review::run_test(env, name);
       "stale_ctx_reset": txd_test_review::run_test(env, name);
       "zero_len_end": txd_test_review::run_test(env, name);

@@ -441,7 +441,7 @@ class txd_traffic_gen;
     string word = "";
     words.delete();
     for (int i = 0; i < text.len(); i++) begin
-      if (text[i] inside {" ", "\t", "\n", "\r"}) begin
+      if (text[i] inside {8'h20, 8'h09, 8'h0A, 8'h0D}) begin
         if (word.len() > 0) words.push_back(word);
         word = "";
       end else begin
