@@ -451,6 +451,8 @@ These tests run on both tops. ``top_hot_load_rewrite`` runs on the inline top on
      - Four flows are opened, two of them part way through a match, and evicted by filler flows (64 context entries). Their contexts as written back are compared with the reference model, field by field as the interface document lays them out, and their flow offsets are then moved in DRAM to values from 2^32 - 100 to 2^32 - 1. The resumed segments have events before the wrap, at flow offset 0 and after it, and one match starts in the saved state. The contexts are evicted again, the wrapped offsets are compared, and the flows resume from DRAM and end
    * - ``top_zero_len_commit``, ``la_zero_len_commit``
      - A zero-length segment with flow_end, for the last flow bound to slot 0, meets the COMMIT of slot 1. On the inline top the COMMIT is written while the packet is offered, and on the lookaside top the doorbell of its descriptor and the COMMIT are written back to back. Slot 1 becomes active, slot 0 retires, and new flows scan on slot 1
+   * - ``top_retire``, ``la_retire``
+     - Slots retire three times, slot 0 twice. New flows of one segment each scan on slot 0, then slot 1 is committed with a copy of the tables at other addresses. The states of slot 0's tables are then renumbered in DRAM, which moves every row and match record to another line with the same matches, and slot 0 is loaded again from the same addresses, so a line kept from before its retirement gives wrong events. The copy is renumbered in the same way before slot 1 is loaded again. Each retirement is timed on ``o_irq``, with commit_done and then retire enabled alone. Because the sweep visits the L2 sets on every other cycle, retire must come at least 2 × L2_SETS − 16 cycles after commit_done (1,008 cycles), and until then STATUS must show the old slot as RETIRING. Every event is checked against the reference model, and the run goes on for three sweep bounds after the last retirement with the assertions on
 
 Table memory parity tests
 -------------------------
@@ -495,7 +497,7 @@ Target tests
 
 The targets are measured at full size (four clusters of 32 lanes, 1 MiB of L2, 8,192 contexts and 2,048 pages) on both variants by the tests of ``dv/top/txd_test_perf.svh``, which read the statistics counters over AXI4-Lite at the edges of the window. ``top_throughput``, ``top_utilization`` and ``top_utilization_mix`` in ``dv/top/test.list`` shorten the warm-up to 2,000 cycles and the window to 3,000, so their figures are taken while the block still fills and claim nothing. The full-length runs, 20,000 cycles of warm-up and a 100,000-cycle window, are listed in ``dv/top/full.list`` for the inline top and in ``dv/lookaside/full.list`` for the lookaside top. They run only when named (``make test ONLY=la_throughput_full TEST_TIMEOUT=3600``) and took 13 to 29 minutes each in the last runs, three at a time on the shared machine. A target is claimed only from them.
 
-The traffic and memory are those of the Performance conditions section of the specification. The generator draws each segment's flow from 2,048 flows and its length evenly from 64 to 1,500 bytes, and plants whole rule strings so that the planted bytes stay at 1% of all bytes made. A segment takes as many strings as the bytes owed so far cover, and one more with a chance in proportion to what remains, and its strings never overlap. The throughput groups are built by ``dv/tests/dfa_build.py`` from 960 content rules each (``dv/tests/cases/throughput.json``), and the builder refuses a group outside 31,000 to 34,000 states. At the end of the window each test prints the traffic made in it and fails when the planted bytes lie outside 0.9% to 1.1% of the window's bytes, when a segment lies outside 64 to 1,500 bytes, when the flows of the window are fewer than 95% of those expected from 2,048, or, for the throughput tests, when a group's state count in ``groups.txt`` lies outside the range.
+The traffic and memory are those of the Performance conditions section of the specification. The generator draws each segment's flow from 2,048 flows and its length evenly from 64 to 1,500 bytes, and plants whole rule strings so that the planted bytes stay at 1% of all bytes made. A segment takes as many strings as the bytes owed so far cover, and one more with a chance in proportion to what remains, and its strings never overlap. In the throughput tests each string is made from a rule drawn from every rule of the service class's groups, with a fresh byte for each class and wildcard every time it is planted. ``dfa_build.py`` writes the rules for this as lists of byte sets (``plant_rules.txt`` of the case), and a rule with alternatives or repeats gets several such lists. The utilization tests plant the case's 256 fixed match strings (``plants.txt``). The throughput groups are built by ``dv/tests/dfa_build.py`` from 960 content rules each (``dv/tests/cases/throughput.json``), and the builder refuses a group outside 31,000 to 34,000 states. At the end of the window each test prints the traffic made in it and fails when the planted bytes lie outside 0.9% to 1.1% of the window's bytes, when a segment lies outside 64 to 1,500 bytes, when the flows of the window are fewer than 95% of those expected from 2,048, or, for the throughput tests, when a group's state count in ``groups.txt`` lies outside the range.
 
 Monitors bound through the full-size file lists (``dv/top/txd_acct_*.sv``) account for the window, and the test prints their figures below the counters:
 
@@ -882,17 +884,19 @@ The table memory parity came after the first draw and has a draw of its own. ``p
      - Rows
      - Which
    * - Killed
-     - 32
+     - 33
      - Every row not listed below
    * - Equivalent
      - 6
      - M10, M16, M23, M30, M32, M46
    * - Waived
-     - 2
-     - M05 (intake priority that the specification leaves open), M33 (the cycle in which a retiring slot reads FREE)
+     - 1
+     - M05 (intake priority that the specification leaves open)
    * - Surviving
      - 1
      - M49 (a parity row, see below)
+
+M33 makes the version manager take the L2 sweep as done in every cycle of it, so a retiring slot reads FREE and raises retire in the cycle after its sweep starts, about 2,000 cycles before its L2 lines are invalidated. The done pulse of that sweep then arrives with no sweep running. The row was waived while the sweep ended in the cycle after it started, before the valid bits moved into the tag RAMs. ``make mutants ROWS=M33 J=1`` killed it with ``top_retire`` (39 seconds). Each of the three retirements came 16 or 17 cycles after commit_done against at least 1,008, and the design's assertion failed at each of the stray done pulses. Without the fault every retirement came 2,054 to 2,061 cycles after commit_done. ``make mutants-ci ROWS=M33 J=1`` selects the row with the control unit's rows and killed it in the same way.
 
 ``make mutants ROWS="M42 M38" J=1`` killed M38 and M42 with ``top_ready_order`` (59 and 114 seconds) by the order check, each with one error and a log of about 7 KB. With M38, 28,951 of 86,875 pops were out of order and the worst passed over 20 earlier entries. With M42, 1,580 of 85,312 pops were out of order and the worst passed over 12. Both faults pass ``top_progress``, whose longest waits were 209 and 137 cycles with them, against 132 cycles without a fault. An earlier run of ``make mutants``, before the ready FIFO, killed M43 with ``top_starve_oldest`` (212 seconds) by the pop-to-issue check, with waits of 41 to 50 cycles against a limit of 38. ``make mutants ROWS=M45 MUTANT_BASELINE=build/test J=1`` killed M45 with ``top_starve_long`` (79 seconds) by the ready-wait check, taking the test's result without the fault from ``make test ONLY=top_starve_long``. A call of ``dv/mutants/run.py`` with ``--ci --rows M45 --keep``, the options of ``make mutants-ci ROWS=M45`` with the mutant's copy kept, selected the row and killed it in the same way, and its log gave the waits given in Progress. Before the ready FIFO, ``make mutants-ci ROWS=M44 J=2`` killed M44, then a slot without the cap, with ``top_starve_scarce`` (147 seconds, 285 seconds of CPU with the compile of the mutant's copy) by the stay-wait check, with a stayed thread that had not issued 4,141 cycles after its write-back. The test passed without the fault in the same run, with 250 seconds of CPU. Before M38 was added, ``make mutants-ci J=4 MUTANT_TIMEOUT=900`` passed on the shared machine in 12 minutes, with 23 rows killed, 5 equivalent and 2 waived. An earlier run with a ``MUTANT_TIMEOUT`` of 300 seconds, while about 30 jobs shared the eight cores, failed after 17 minutes: the baseline runs of ``cluster_random``, ``top_backpressure``, ``top_counters`` and ``top_regs`` took longer than the limit, so their seven rows did not run. The default is now 900 seconds.
 
