@@ -36,6 +36,7 @@ class txd_axis_driver;
   endfunction
 
   function int unsigned beats_of(txd_seg seg);
+    if (seg.keep_masks.size() > 0) return seg.keep_masks.size();
     return seg.length() == 0 ? 1 : (seg.length() + 63) / 64;
   endfunction
 
@@ -45,6 +46,10 @@ class txd_axis_driver;
     logic [63:0] keep;
     int unsigned base = beat * 64;
     int unsigned total = beats_of(current);
+    if (current.keep_masks.size() > 0) begin
+      drive_masked_beat();
+      return;
+    end
     for (int b = 0; b < 64; b++) begin
       if (base + b < current.length()) begin
         data[8*b+:8] = current.payload[base+b];
@@ -67,6 +72,28 @@ class txd_axis_driver;
     vif.data <= data;
     vif.keep <= keep;
     vif.last <= beat == total - 1;
+    vif.user <= (beat == 0 || !garbage_tuser) ? current.tuser() : 28'($urandom());
+  endfunction
+
+  // Lay the kept bytes out over the beats of the given masks, holes included
+  function void drive_masked_beat();
+    logic [511:0] data;
+    logic [63:0] keep = current.keep_masks[beat];
+    int unsigned base = 0;
+    int top = -1;
+    for (int k = 0; k < beat; k++) begin
+      for (int b = 0; b < 64; b++) if (current.keep_masks[k][b]) top = b;
+      base += top + 1;
+      top = -1;
+    end
+    for (int b = 0; b < 64; b++) if (keep[b]) top = b;
+    for (int b = 0; b < 64; b++) begin
+      data[8*b+:8] = b <= top ? current.payload[base+b] : 8'($urandom_range(255));
+    end
+    vif.valid <= 1'b1;
+    vif.data <= data;
+    vif.keep <= keep;
+    vif.last <= beat == current.keep_masks.size() - 1;
     vif.user <= (beat == 0 || !garbage_tuser) ? current.tuser() : 28'($urandom());
   endfunction
 

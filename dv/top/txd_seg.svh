@@ -8,6 +8,9 @@ class txd_seg;
   bit flow_end;
   byte payload[$];
   bit malformed;
+
+  // TKEEP of each beat when given, with the kept bytes of all beats in payload
+  logic [63:0] keep_masks[$];
   bit from_case;
 
   // Expected outcome flags set by a test

@@ -41,6 +41,7 @@ package txd_tb_pkg;
   `include "txd_test_counters.svh"
   `include "txd_test_regs.svh"
   `include "txd_test_parity.svh"
+  `include "txd_test_defects.svh"
   `include "txd_test.svh"
 
 endpackage

@@ -91,6 +91,9 @@ class txd_test;
       "par_l1", "par_l2_tag", "par_l2_data", "par_hot", "par_class", "par_class_again", "par_class_commit",
           "par_flight", "par_retire", "par_regs":
       txd_test_parity::run_test(env, name);
+      "wake_credit", "wake_credit_err", "wake_credit_lists", "malformed_beats", "table_err_count",
+          "cluster_spread", "oversize_irq":
+      txd_test_defects::run_test(env, name);
       "ring_regs", "ring_wrap", "sq_full", "cq_full", "doorbell_race", "slow_host", "unaligned",
           "zero_len_desc", "oversize_desc", "desc_err", "payload_err", "record_err", "ring_irq":
       txd_test_ring::run_test(env, name);
