@@ -720,6 +720,32 @@ Each counter test fails when a counter that it aims at stays at 0: output held, 
 
 On the shared machine they were measured on, two at a time, ``top_counters_hot`` ran for 100 s, ``la_counters_hot`` and ``la_counters_stall`` for about 90 s each, and ``top_counters_stall``, which simulates about 55,000 cycles at full size, for about 4 minutes. With the walks spread over the banks it simulates about 69,000 cycles and took 482 seconds of CPU, 16 minutes at a load of about 30. Its line in ``dv/top/test.list`` gives it a wall-time limit of 2,400 seconds (``+TIMEOUT=2400``, read by the test runner), because in a CI run beside the other tests it passed the 900 seconds that the others get. The failures that these tests find are listed in ``dv/known_failing.list``.
 
+Release defect tests
+--------------------
+
+These tests run on both tops, from ``dv/top/txd_test_defects.svh``. Most of them build random tables in the DRAM model from the test itself, place them in groups 8 and up beside the ``smoke`` case, and name them in profiles 8 to 11. Transitions go to random states, and an accepting state has one rule or a list. The reference model walks the same tables, so every packet, event and verdict is checked against it, and the exact counters of ``check_counters`` are compared at the end. After the traffic each test checks that INT_STATUS holds exactly the causes that its errors raise, that ``o_irq`` equals the OR of INT_STATUS and INT_ENABLE (all ones), and that the causes clear. On the lookaside top a payload read error takes the place of the malformed packet and a length above 65,535 that of the oversize packet, because the rings have neither.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``top_wake_credit``, ``la_wake_credit``
+     - One cluster of 8 lanes and DRAM reads of 20 cycles. Six random tables of 312 states, 16 classes and 16-entry rows (20 KiB each, more than the L1 together), 4% of states accepting and 40% of those with lists of up to three rules. Each profile names four distinct groups, and 400 segments of 1 to 600 bytes go to 40 flows. Every packet and event must leave, and the watchdog fails the test after 20,000 cycles without progress
+   * - ``top_wake_credit_err``, ``la_wake_credit_err``
+     - As ``top_wake_credit`` with two groups a flow, 128 flows and 8% of states accepting, and one table line of each table, away from the start rows, returning a read error. The verdicts carry err and INT_STATUS.table_read_err is set
+   * - ``top_wake_credit_lists``, ``la_wake_credit_lists``
+     - As ``top_wake_credit`` with two groups a flow, 200 segments of up to 300 bytes, 1% of states accepting and every accepting state holding a list of 127 to 255 rules
+   * - ``top_malformed_beats``, ``la_malformed_beats``
+     - One group accepts after every byte. Flow 3 sends a malformed packet of beats with TKEEP 0xFF, all ones and 0x3 (74 kept bytes), then a 3-byte segment. The packet must leave as exactly its 74 bytes, packed from bit 0 of the first beat, and the events of the next segment must carry flow offsets 75 to 77. Then 60 random malformed packets of two to five beats follow, each with a partial or holed beat before the last and followed by a scanned segment of its flow. On the rings the same layouts become payload read errors of the same lengths
+   * - ``top_table_err_count``, ``la_table_err_count``
+     - One cluster of 8 lanes, four groups a flow over four random tables of 312 states without accepts, 5% of whose transitions go beyond the state bits, and 400 segments on 200 flows. CNT[12] must equal the walks that the model ends on a table error, and CNT[4] its useful steps
+   * - ``top_cluster_spread``, ``la_cluster_spread``
+     - Four clusters of 8 lanes (the full-size build otherwise). Every profile names one group, a 40-state table that fits in the L1, and 400 segments of 100 to 200 bytes go to 400 flows. Each cluster's CCNT[c][1] must lie between half and one and a half times the mean over the clusters. Every thread comes from one stream of segments of one length distribution, and allocation balances the threads, so a cluster's share of the lanes issued follows its share of the threads, and a cluster outside that band has been passed over
+   * - ``top_oversize_irq``, ``la_oversize_irq``
+     - A flow whose profile has no groups sends one well-formed packet of 65,600 bytes. It is released truncated and counted in CNT[16], and INT_STATUS must not show malformed. On the rings the descriptor has a length error and INT_STATUS shows ring_err alone
+
 Proofs and models
 -----------------
 

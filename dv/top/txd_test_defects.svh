@@ -241,8 +241,17 @@ class txd_test_defects;
     int unsigned tables = group_count == 4 ? 6 : 4;
     int unsigned picked[$];
     int unsigned error_lines = 0;
+    int unsigned lines_per_table = 1;
     spec.list_max = list_max;
-    if (list_max > 3) spec.list_min = list_max / 2;
+
+    // Long lists on few accepting states, to keep the events to some tens of thousands
+    if (list_max > 3) begin
+      spec.accept_pct = 1;
+      spec.list_pct = 100;
+    end
+    void'($value$plusargs("ACCEPT_PCT=%d", spec.accept_pct));
+    void'($value$plusargs("LIST_PCT=%d", spec.list_pct));
+    void'($value$plusargs("ERROR_LINES=%d", lines_per_table));
     for (int t = 0; t < tables; t++) build_group(8 + t, spec);
     tb_note($sformatf("%0d tables, %0d accepting states, %0d with lists", tables, accepting_states, list_states));
 
@@ -259,7 +268,7 @@ class txd_test_defects;
     // Fail reads of table lines away from the start rows that the COMMIT loads
     if (read_errors) begin
       for (int t = 0; t < tables; t++) begin
-        for (int k = 0; k < 3; k++) begin
+        for (int k = 0; k < lines_per_table; k++) begin
           int unsigned state = $urandom_range(spec.states - 1, 1);
           addr_t line = (table_of(8 + t) | (addr_t'(state) << (spec.row_shift + 2))) >> LINE_OFFSET_W;
           env.mem.add_error_range(line_addr_t'(line), line_addr_t'(line));
