@@ -742,7 +742,7 @@ These tests run on both tops, from ``dv/top/txd_test_defects.svh``. Most of them
    * - ``top_table_err_count``, ``la_table_err_count``
      - One cluster of 8 lanes, four groups a flow over four random tables of 312 states without accepts, 5% of whose transitions go beyond the state bits, and 400 segments on 200 flows. CNT[12] must equal the walks that the model ends on a table error, and CNT[4] its useful steps
    * - ``top_cluster_spread``, ``la_cluster_spread``
-     - Four clusters of 8 lanes (the full-size build otherwise). Every profile names one group, a 40-state table that fits in the L1, and 400 segments of 100 to 200 bytes go to 400 flows. Each cluster's CCNT[c][1] must lie between half and one and a half times the mean over the clusters. Every thread comes from one stream of segments of one length distribution, and allocation balances the threads, so a cluster's share of the lanes issued follows its share of the threads, and a cluster outside that band has been passed over
+     - Four clusters of 8 lanes (the full-size build otherwise). Every profile names one group, a 40-state table that fits in the L1, and 400 segments of 100 to 200 bytes go to 400 flows. Each cluster's CCNT[c][1] must lie between 0.75 and 1.25 times the mean over the clusters. The specification (Flows and segments) spreads single threads evenly over the clusters, so each cluster takes about 100 threads, whose steps differ from the mean by about 2% for segment lengths drawn evenly from 100 to 200 bytes. The band leaves room for losers and misses, which the lanes issued include. With single threads spread over both halves of the clusters, each cluster issued within 3% of the mean on both tops
    * - ``top_oversize_irq``, ``la_oversize_irq``
      - A flow whose profile has no groups sends one well-formed packet of 65,600 bytes. It is released truncated and counted in CNT[16], and INT_STATUS must not show malformed. On the rings the descriptor has a length error and INT_STATUS shows ring_err alone
 

@@ -401,6 +401,7 @@ class txd_test_defects;
 
   task run_table_err_count();
     table_spec_t spec = random_spec();
+    logic [31:0] value;
     int unsigned beyond = 500;
 
     // Tables without accepts keep the match pool out of the run, and 5% of transitions beyond the
@@ -417,6 +418,12 @@ class txd_test_defects;
     send_random(500, 8, 4);
     finish_traffic();
     if (env.ref_model.counters[CNT_TABLE_ERR] == 0) tb_error("no walk ended on a table error");
+
+    // Hot-row hits, table error steps among them
+    env.read_counter(CNT_HOT_HITS, value);
+    if (value !== 32'(env.ref_model.hot_hits)) begin
+      tb_error($sformatf("CNT[%0d] reads %0d, expected %0d", CNT_HOT_HITS, value, env.ref_model.hot_hits));
+    end
     check_interrupts(32'h1 << INT_TABLE_ERR, "after the table errors");
   endtask
 
@@ -435,7 +442,8 @@ class txd_test_defects;
     send_random(600, 8, 4);
     finish_traffic();
 
-    // Every cluster takes its share of the threads
+    // Every cluster takes its share. Single threads go to the clusters in turn, so each cluster scans
+    // about 100 segments of 100 to 200 bytes, whose total is within about 2% of the mean.
     for (int c = 0; c < CCNT_MAX_CLUSTERS; c++) begin
       env.reg_read(REG_CCNT_BASE + 16'(c * CCNT_CLUSTER_STRIDE + 4 * CCNT_ISSUE_LANES), issued[c]);
       if (c < NUM_CLUSTERS) total += issued[c];
@@ -443,9 +451,9 @@ class txd_test_defects;
     mean = total / NUM_CLUSTERS;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       tb_note($sformatf("cluster %0d issued %0d lanes, mean %0d", c, issued[c], mean));
-      if (issued[c] == 0 || 2 * longint'(issued[c]) < mean || 2 * longint'(issued[c]) > 3 * mean) begin
-        tb_error($sformatf("cluster %0d issued %0d lanes, outside half to one and a half times the mean of %0d",
-                           c, issued[c], mean));
+      if (issued[c] == 0 || 4 * longint'(issued[c]) < 3 * mean || 4 * longint'(issued[c]) > 5 * mean) begin
+        tb_error($sformatf("cluster %0d issued %0d lanes, outside 0.75 to 1.25 times the mean of %0d", c,
+                           issued[c], mean));
       end
     end
     check_interrupts(32'h0, "after the traffic");
