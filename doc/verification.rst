@@ -740,9 +740,9 @@ These tests run on both tops, from ``dv/top/txd_test_defects.svh``. Most of them
    * - ``top_malformed_beats``, ``la_malformed_beats``
      - One group accepts after every byte. Flow 3 sends a malformed packet of beats with TKEEP 0xFF, all ones and 0x3 (74 kept bytes), then a 3-byte segment. The packet must leave as exactly its 74 bytes, packed from bit 0 of the first beat, and the events of the next segment must carry flow offsets 75 to 77. Then 60 random malformed packets of two to five beats follow, each with a partial or holed beat before the last and followed by a scanned segment of its flow. On the rings the same layouts become payload read errors of the same lengths
    * - ``top_table_err_count``, ``la_table_err_count``
-     - One cluster of 8 lanes, four groups a flow over four random tables of 312 states without accepts, 5% of whose transitions go beyond the state bits, and 400 segments on 200 flows. CNT[12] must equal the walks that the model ends on a table error, and CNT[4] its useful steps
+     - One cluster of 8 lanes, four groups a flow over four random tables of 312 states without accepts, 5% of whose transitions go beyond the state bits, and 400 segments on 200 flows. CNT[12] must equal the walks that the model ends on a table error, CNT[4] its useful steps and CNT[27] its hot-row hits
    * - ``top_cluster_spread``, ``la_cluster_spread``
-     - Four clusters of 8 lanes (the full-size build otherwise). Every profile names one group, a 40-state table that fits in the L1, and 400 segments of 100 to 200 bytes go to 400 flows. Each cluster's CCNT[c][1] must lie between 0.75 and 1.25 times the mean over the clusters. The specification (Flows and segments) spreads single threads evenly over the clusters, so each cluster takes about 100 threads, whose steps differ from the mean by about 2% for segment lengths drawn evenly from 100 to 200 bytes. The band leaves room for losers and misses, which the lanes issued include. With single threads spread over both halves of the clusters, each cluster issued within 3% of the mean on both tops
+     - Four clusters of 8 lanes (the full-size build otherwise). Every profile names one group, a 40-state table that fits in the L1, and 400 segments of 100 to 200 bytes go to 400 flows. Each cluster's CCNT[c][1] must lie between 0.75 and 1.25 times the mean over the clusters. The Texoma-DFA specification (Flows and segments) spreads single threads evenly over the clusters, so each cluster takes about 100 threads, whose steps differ from the mean by about 2% for segment lengths drawn evenly from 100 to 200 bytes. The band leaves room for losers and misses, which the lanes issued include. With single threads spread over both halves of the clusters, each cluster issued within 3% of the mean on both tops
    * - ``top_oversize_irq``, ``la_oversize_irq``
      - A flow whose profile has no groups sends one well-formed packet of 65,600 bytes. It is released truncated and counted in CNT[16], and INT_STATUS must not show malformed. On the rings the descriptor has a length error and INT_STATUS shows ring_err alone
 
