@@ -738,7 +738,7 @@ These tests run on both tops, from ``dv/top/txd_test_defects.svh``. Most of them
    * - ``top_wake_credit_lists``, ``la_wake_credit_lists``
      - As ``top_wake_credit`` with two groups a flow, 200 segments of up to 300 bytes, 1% of states accepting and every accepting state holding a list of 127 to 255 rules
    * - ``top_malformed_beats``, ``la_malformed_beats``
-     - One group accepts after every byte. Flow 3 sends a malformed packet of beats with TKEEP 0xFF, all ones and 0x3 (74 kept bytes), then a 3-byte segment. The packet must leave as exactly its 74 bytes, packed from bit 0 of the first beat, and the events of the next segment must carry flow offsets 75 to 77. Then 60 random malformed packets of two to five beats follow, each with a partial or holed beat before the last and followed by a scanned segment of its flow. On the rings the same layouts become payload read errors of the same lengths
+     - One group accepts after every byte. Flow 3 sends a malformed packet of beats with TKEEP 0xFF, all ones and 0x3 (74 kept bytes), then a 3-byte segment. The packet must leave as exactly its 74 bytes in order, in a full beat and a beat with TKEEP 0x3FF (the scoreboard checks that every packet leaves in full beats and one last beat), and the events of the next segment must carry flow offsets 75 to 77. Then 60 random malformed packets of two to five beats follow, each with a partial or holed beat before the last and followed by a scanned segment of its flow. On the rings the same layouts become payload read errors of the same lengths
    * - ``top_table_err_count``, ``la_table_err_count``
      - One cluster of 8 lanes, four groups a flow over four random tables of 312 states without accepts, 5% of whose transitions go beyond the state bits, and 400 segments on 200 flows. CNT[12] must equal the walks that the model ends on a table error, CNT[4] its useful steps and CNT[27] its hot-row hits
    * - ``top_cluster_spread``, ``la_cluster_spread``

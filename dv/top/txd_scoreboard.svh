@@ -230,6 +230,10 @@ class txd_scoreboard;
         end
       end
     end
+    if (packet.bytes.size() > 0 && beats != (bytes.size() + 63) / 64) begin
+      tb_error($sformatf("flow %0d segment %0d (%s): %0d bytes released in %0d beats", flow, packet.seq,
+                         packet.what, bytes.size(), beats));
+    end
     if (packet.bytes.size() == 0 && beats != 1) begin
       tb_error($sformatf("flow %0d: zero-length segment released as %0d beats", flow, beats));
     end
