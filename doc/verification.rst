@@ -732,7 +732,7 @@ These tests run on both tops, from ``dv/top/txd_test_defects.svh``. Most of them
    * - Test
      - What it checks
    * - ``top_wake_credit``, ``la_wake_credit``
-     - One cluster of 8 lanes and DRAM reads of 20 cycles. Six random tables of 312 states, 16 classes and 16-entry rows (20 KiB each, more than the L1 together), 4% of states accepting and 40% of those with lists of up to three rules. Each profile names four distinct groups, and 400 segments of 1 to 600 bytes go to 40 flows. Every packet and event must leave, and the watchdog fails the test after 20,000 cycles without progress
+     - One cluster of 8 lanes and DRAM reads of 20 cycles. Six random tables of 312 states, 16 classes and 16-entry rows (20 KiB each, more than the L1 together), 4% of states accepting and 40% of those with lists of up to three rules. Each profile names four distinct groups, and 120 segments of 1 to 300 bytes go to 40 flows. Every packet and event must leave, and the watchdog fails the test after 20,000 cycles without progress
    * - ``top_wake_credit_err``, ``la_wake_credit_err``
      - As ``top_wake_credit`` with two groups a flow, 128 flows and 8% of states accepting, and one table line of each table, away from the start rows, returning a read error. The verdicts carry err and INT_STATUS.table_read_err is set
    * - ``top_wake_credit_lists``, ``la_wake_credit_lists``
