@@ -8,10 +8,10 @@ class txd_seg;
   bit flow_end;
   byte payload[$];
   bit malformed;
+  bit from_case;
 
   // TKEEP of each beat when given, with the kept bytes of all beats in payload
   logic [63:0] keep_masks[$];
-  bit from_case;
 
   // Expected outcome flags set by a test
   bit ctx_restart;
