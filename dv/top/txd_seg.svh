@@ -10,6 +10,9 @@ class txd_seg;
   bit malformed;
   bit from_case;
 
+  // TKEEP of each beat when given, with the kept bytes of all beats in payload
+  logic [63:0] keep_masks[$];
+
   // Expected outcome flags set by a test
   bit ctx_restart;
   bit err_any;
