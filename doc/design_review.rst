@@ -248,3 +248,23 @@ Parity on the table memories was reviewed before it was built, against the step 
      - medium
      - PAR_INJECT names kind, unit, lane and index, armed from the cycle after the register write. Errors of one cycle are captured in the order kind, unit, lane and index, and a counter counts one per failing RAM read.
      - ``ctrl_par_inject`` and ``ctrl_par_log`` (capture order over random reports of all units in one cycle, counters, write-one-to-clear, the masked interrupt), ``top_par_regs``, ``top_regs_access``
+
+Defects found at the ports of release 1.1
+-----------------------------------------
+
+Tests written from the interface document and run at the ports of both tops found one fault in the architecture itself, a deadlock of the record credits that the first round did not cover. The other defects of that run were faults of single units, and their tests are listed in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-33
+     - A wake whose step accepts finds the thread's reserved pool entry in use and the shared credits below their reserve. The write-back holds the wake, so the MSHR's wake engine waits for that lane, no further fill is written, and every parked thread of the cluster stays parked. The slowest groups of the flows whose records hold the shared credits are among them, so no record leaves and the block stops (four groups a flow over tables larger than the L1, one cluster of 8 lanes, after about 11,000 cycles).
+     - high
+     - The write-back takes every wake. A wake that finds no room for its record is taken as a loser, as an S5 step is, and its thread enters the ready FIFO with the step not taken and issues it again. No step that needs a record holds a wake register, an MSHR or a fill.
+     - ``top_wake_credit``, ``top_wake_credit_err`` (table line read errors) and ``top_wake_credit_lists`` (lists of up to 255 rules), and their ``la_`` forms, on one cluster of 8 lanes; ``cluster_wake_credit`` and ``cluster_wake_credit_err``

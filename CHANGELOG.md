@@ -1,5 +1,15 @@
 # Change log
 
+## 1.1.1 (2026-12-23)
+
+- A wake whose step needs a match record and finds no room for it is taken as a loser and its thread issues the step again, so a wake no longer holds the MSHR fills while the records that would free the room wait for the parked threads. This removes a hang with flows of several groups over tables larger than the L1.
+- A malformed packet with a partial beat before the last is stored, counted and released as its kept bytes, packed into full beats and one partial last beat, and advances the flow offset by its kept length.
+- CNT[12] and the other per-lane statistics count a step and a wake that end in one lane and cycle as two.
+- Single threads alternate between the two halves of the clusters, so all four clusters take them.
+- An oversize packet no longer raises INT_STATUS.malformed.
+- The throughput tests plant whole rules drawn from every rule of the service class, with fresh bytes for each plant, and `top_retire` checks that a slot reads FREE only after its L2 sweep and retires twice.
+- The interface document and `sw/txd_regs.h` state the reserved rule ID, the address bits that the block keeps, reads of write-only registers, writes to unmapped addresses, the slot and epoch of unscanned segments, profiles that name a group twice and the BYTE_LIMIT boundary.
+
 ## 1.1 (2026-12-22)
 
 - Even parity on every on-chip RAM that holds a copy of the rule tables: the L1 data RAMs, the hot-row table, the class RAMs and the L2 tag and data RAMs. An error is corrected by reading the tables again, through an L1 miss, an L2 replay or a reload of the hot row or class entry by the commit sequencer. A class entry that fails again after its reload is handled as a table error.
