@@ -288,6 +288,12 @@ Unit testbenches
      - L2 against a DRAM model with per-line or per-bank latency, out-of-order returns, stalls and injected errors, from six requesters that hold per-bank credits: every request answered exactly once with its own tag and the right data or a justified error, no credit returned that was not spent, nothing open or valid before the reset walk ends, no bank with more than 16 reads out, and every credit back when idle. ``l2_busy_hits`` holds one bank's 16 MSHRs with 2,000-cycle reads and requires its hits within 100 cycles and other banks' answers within 300. ``l2_replay_drain``, ``l2_replay_merge``, ``l2_replay_error`` and ``l2_replay_sweep`` cover stranded replay entries, two reads of one line from one requester, an error on a line with replayed and merged waiters, and a sweep while replays wait. ``l2_full_sweep`` and ``l2_full_reset`` check the walk times at the full bank size
    * - ``dv/unit/cluster`` (L2 port)
      - ``cluster_busy_bank`` holds one L2 bank's credits for 4,000 cycles and requires every miss to another bank to be answered within 200 cycles, then checks every thread against the step function
+   * - ``dv/unit/cluster`` (record room)
+     - ``cluster_wake_credit`` holds each record while the thread entry of the same number in the next lane is parked, as the merge waits for a flow's slowest group, so wakes find no room for their records. Every thread must finish and match the step function. ``cluster_wake_credit_err`` adds table line read errors. ``cluster_table_err_count`` requires CNT[12]'s cluster count to equal the table-error ends of the threads, also in cycles in which one lane ends a step at S5 and another at a wake
+   * - ``dv/unit/ingress`` (malformed packets)
+     - ``ingress_partial_beats`` sends malformed packets with partial beats before the last, among them 8, 64 and 2 kept bytes and a last beat that fills two rows, and ``ingress_packed`` sends random ones. The stored rows must hold exactly the kept bytes, packed, and the descriptor their count
+   * - ``dv/unit/fcm_ctx`` and ``dv/unit/ctrl``
+     - ``fcm_ctx_spread`` creates only single threads on four clusters and requires each cluster to take at least a fifth of them. ``ctrl_err_causes`` requires each error pulse to set only its own INT_STATUS bit, an oversize packet none
    * - ``dv/unit/match``
      - Match unit against a merge model: order with slow and fast walks, ties, list expansion, empty segments, pool reserve and shared credits, intake and event rates
    * - ``dv/unit/ref``
