@@ -520,7 +520,7 @@ Every target test fails when no segment is completed (a packet released on the i
 
 Both variants scan the same tables and the same traffic, and report the same figures. On the lookaside top the traffic is posted as descriptors to rings of 1,024 entries. The host memory model answers reads after 200 cycles at one beat a cycle with no stalls, the host returns completion entries every 16 records, and half of the payloads start at a random byte offset. There the payload held is counted from the DMA read of a payload line to the write of its segment record.
 
-The figures below are from one call of ``make test J=3 TEST_TIMEOUT=5400`` that named the six tests and the two full-size progress tests. ``top_utilization_full`` and ``top_utilization_mix_full`` miss the target and are listed in ``dv/known_failing.list``.
+The throughput figures below are from ``make test ONLY="top_throughput_full la_throughput_full top_throughput_full_seed51 top_throughput_full_seed52" TEST_TIMEOUT=5400`` on the present tree, with planted matches drawn from the whole rule set. The other figures are from an earlier call of ``make test J=3 TEST_TIMEOUT=5400`` that named the six tests and the two full-size progress tests, on the build before the window prefetch. ``top_utilization_full``, ``top_utilization_mix_full`` and the two extra throughput seeds miss the target and are listed in ``dv/known_failing.list``.
 
 .. list-table:: Target figures, 100,000-cycle window at full size
    :header-rows: 1
@@ -530,10 +530,13 @@ The figures below are from one call of ``make test J=3 TEST_TIMEOUT=5400`` that 
      - Measured
      - Target
    * - ``top_throughput_full``
-     - 63.82 useful steps per cycle (102.1 Gb/s)
+     - 62.64 useful steps per cycle (100.2 Gb/s)
+     - 62.5 (100 Gb/s)
+   * - ``top_throughput_full_seed51``, ``top_throughput_full_seed52``
+     - 62.48 and 62.13 useful steps per cycle
      - 62.5 (100 Gb/s)
    * - ``la_throughput_full``
-     - 65.90 useful steps per cycle (105.4 Gb/s)
+     - 64.37 useful steps per cycle (103.0 Gb/s)
      - 62.5 (100 Gb/s)
    * - ``top_utilization_full``
      - 69.3% of issue slots useful (88.74 steps per cycle)
