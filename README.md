@@ -28,7 +28,7 @@ Texoma-DFA is a multithreaded DFA regular-expression scan engine for a 100 Gb/s 
 
 ## Release
 
-This is release 1.1 of Texoma-DFA (see `CHANGELOG.md`), which adds even parity on every on-chip RAM that holds a copy of the rule tables to release 1.0. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Both tops meet the throughput target at full size, the lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses lane utilization on the inline top (69.8% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
+This is release 1.1.1 of Texoma-DFA (see `CHANGELOG.md`). It mends five defects of release 1.1, which added even parity on every on-chip RAM that holds a copy of the rule tables to release 1.0: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. The throughput tests now plant matches drawn from the whole rule set. The lookaside top meets the throughput target with 64.37 useful steps per cycle, and the inline top meets it on the seed of its test with 62.64 but misses it on two more seeds (62.48 and 62.13). The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on the inline top at some seeds, lane utilization on the inline top (69.8% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
 
 ## Features
 
@@ -36,7 +36,7 @@ These are built and run in the tests listed under Results:
 
 - Two top levels around one shared core, `txd_core`. The inline top `txd_inline_top` takes packets on AXI4-Stream and releases each one after its scan with a verdict in TUSER and a stream of match events. The lookaside top `txd_lookaside_top` fetches descriptors from a submission ring, reads the payload by DMA on its own AXI4 master with up to 256 payload beats in flight, and writes event and segment records to a completion ring with a phase bit and a coalesced interrupt.
 - Ingress with 256-byte pages, a 4,096-entry pending-flow table that is the per-flow segment lock, and backpressure. Zero-length, malformed and oversize packets (and, in the lookaside variant, descriptors with a length or DMA error) are released in order with their flags. In the lookaside variant each page is freed as soon as every group's thread of its segment has moved past it, by a free cursor per segment, and the free page count reads in PAGES_FREE.
-- Flow context manager with an 8,192-entry context cache whose way state sits in RAMs, DRAM write-back, version binding and rebinding after a byte limit, and thread allocation by lane credits at more than one thread per cycle, each thread on the lane of its cluster with the most free entries. The first COMMIT after reset clears the DRAM context array.
+- Flow context manager with an 8,192-entry context cache whose way state sits in RAMs, DRAM write-back, version binding and rebinding after a byte limit, and thread allocation by lane credits at more than one thread per cycle, each thread on the lane of its cluster with the most free entries. A segment's threads alternate between the two halves of the clusters, and the clusters of a half take them in turn. The first COMMIT after reset clears the DRAM context array.
 - Clusters with 32 thread entries per lane, whose windows, thread records and step fields sit in register-file macros, with each thread's next window prefetched into a second bank so that the thread steps on without leaving its slot, eight warp slots and a six-stage step loop through a 64-bank L1 with same-word broadcast and 32 MSHRs with lane-waiter merging. The scheduler packs warps: it issues the fullest ready slot within the oldest-first bound, folds thin slots into fuller ones, steers each lane's ready FIFO head into a join entry of the fullest open slot with that lane free, and switches a slot out at most 16 issues after it was formed. A miss that finds all 32 MSHRs busy waits out of the ready FIFO until one frees. Beside the L1, a hot-row table of 64 banks serves the steps from each group's start state and one named resting state, loaded by COMMIT.
 - An eight-bank L2 whose requesters hold credits for an input queue per bank, so a busy bank holds no request to another bank. Each bank looks up its tags every cycle while its 16 MSHRs are busy, merges requests from every requester, and parks misses that find no MSHR in a replay queue of 256 entries in RAM. The tag RAM holds the valid bits, and a slot's retirement sweep walks the sets with a guaranteed share of the port. An AXI4 master with a shared pool of 128 read tags.
 - A match unit that takes one accept record per cycle, merges the events of a flow's groups into nondecreasing end-offset order and emits a done token per segment, so segments are released in per-flow arrival order.
@@ -130,12 +130,12 @@ A unit too large for one layout is split along its own hierarchy. Its blocks are
 
 ## Results
 
-Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The full-size target and progress figures below were measured on the build with the window prefetch, before the registers at the pipeline border and the table memory parity were merged into it. Neither adds a cycle to a step that finds no parity error, and the full-size runs were not repeated on the merged tree.
+Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The planted matches are whole rules drawn from all 1,920 rules of the two groups, with fresh bytes for each class or wildcard of a rule every time it is planted. The throughput figures were measured on the present tree. The full-size lane utilization and progress figures were measured on the build with the window prefetch, before the registers at the pipeline border, the table memory parity and the mends of release 1.1.1 were merged into it, and those runs were not repeated. None of these changes adds a cycle to a step that finds no parity error and has room for its record. The progress traffic has flows of three groups, whose third thread the present build places on other clusters than that build did.
 
 | Figure | Result | Target | Build | Measured by |
 |---|---|---|---|---|
-| Throughput, 32K-state groups, 200-cycle DRAM | 64.44 useful steps per cycle (103.1 Gb/s) | 62.5 steps per cycle | full size | `make test ONLY=top_throughput_full TEST_TIMEOUT=5400` |
-| Throughput on the lookaside top, 200-cycle host memory | 65.90 useful steps per cycle (105.4 Gb/s), 1,789 s of CPU | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=5400` |
+| Throughput, 32K-state groups, 200-cycle DRAM | 62.64 useful steps per cycle (100.2 Gb/s), 1,829 distinct rules planted; 62.48 and 62.13 on two more seeds (see Known issues) | 62.5 steps per cycle | full size | `make test ONLY="top_throughput_full top_throughput_full_seed51 top_throughput_full_seed52" TEST_TIMEOUT=5400` |
+| Throughput on the lookaside top, 200-cycle host memory | 64.37 useful steps per cycle (103.0 Gb/s), 1,885 distinct rules planted, 930 s of CPU | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=5400` |
 | Lane utilization, regex tables that fit in L1 | 69.8% of issue slots useful (89.38 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
 | The same with 8 groups mixed | 69.9% (89.48 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
 | Lane utilization on the lookaside top | 73.6% of issue slots useful (94.25 steps per cycle), and 73.6% with 8 groups mixed (94.24 steps per cycle, payload in at 50.05 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
@@ -169,7 +169,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Layout of the reduced lookaside build, `txd_egress_lookaside` alone | 13,334 cells, 16 macros, 46.3% utilization; setup slack +650.9 and +1,162.1 ps, hold +74.8 and +34.0 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.4 minutes, 0.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_egress_lookaside` |
 | Layout of the reduced lookaside build, `txd_page_free` alone | 6,106 cells, 28 macros, 42.7% utilization; setup slack +358.8 and +1,332.0 ps, hold +76.6 and +21.6 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.3 minutes, 0.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_page_free` |
 
-The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 48.0% stepped, 1.9% missed in the L1, 9.1% lost a bank, 9.1% empty beside a ready thread, 24.6% empty because the lane's thread is in another warp, 6.2% parked on a miss, 1.2% otherwise. A thread steps every 11.7 cycles, with 6.43 threads resident per lane (lane means from 5.83 to 7.07, standard deviation 0.54). The L2 takes 1.99 lookups per cycle, of which 93.8% hit, 0.2% merge into a pending read and 6.0% miss, and the DRAM reads 0.0019 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 48.7 cycles: 3.4 waiting for the L2 request, 40.3 in the L2 (5.8 to enter the bank, 17.9 in it, 16.6 back to the fill) and 5.0 from the fill to the wake. One answered by DRAM takes 248.1 cycles (2.9, 240.2 and 5.0). The L1 MSHRs are 28.9 of 32 open on average, 2.19 of them not yet sent. The payload buffer holds 87.9% of its pages in scan and 11.2% pending behind a segment of the same flow, and the input is held 47.9% of the cycles.
+The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 47.2% stepped, 1.8% missed in the L1, 11.6% lost a bank, 8.7% empty beside a ready thread, 23.5% empty because the lane's thread is in another warp, 6.1% parked on a miss, 1.2% otherwise. Of the 62.64 useful steps per cycle, 2.24 are completed at wakes. There are 6.47 threads resident per lane (lane means from 5.89 to 7.05, standard deviation 0.47). Per useful step, 0.661 steps are served by the hot-row table, 0.303 hit in the L1 and 0.036 miss. The L2 takes 1.97 lookups per cycle, of which 82.3% hit, 0.3% merge into a pending read and 17.5% miss, and the DRAM reads 0.0055 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 26.6 cycles: 1.0 waiting for the L2 request, 20.6 in the L2 and 5.0 from the fill to the wake. One answered by DRAM takes 231.3 cycles (1.0, 225.3 and 5.0). The L1 MSHRs are 29.4 of 32 open on average, 1.06 of them not yet sent, and no MSHR is free in 42.7% of the cycles. The payload buffer holds 87.7% of its pages in scan and 11.4% pending behind a segment of the same flow, and is full on average. The longest wait of a ready thread was 72 cycles. With the earlier planting of 256 fixed strings the same test gave 64.44, with 93.8% of the L2 lookups hitting and 0.0019 DRAM lines read per useful step, so the drop goes with the L2 misses of the deep rows of the many more rules that are now planted.
 
 In `top_utilization_full` the slots split into 69.8% stepped, 3.4% lost a bank, 3.9% empty beside a ready thread, 16.0% empty because the lane's thread is in another warp, 5.0% waiting for a window, 1.6% finished and not yet freed, and 0.3% with no warp issued. A thread steps every 8.8 cycles with 6.40 threads resident per lane (5.66 to 7.29, standard deviation 0.68), 94.5% of the steps are served by the hot-row table, and the input is held 27.3% of the cycles because the payload buffer is full. Of the window ends in the measuring window, 139,062 stepped on in the slot into a prefetched window, 17,491 found the next window landed after the step's issue and went back to the ready FIFO, and 396,003 waited for their window, 35.2 cycles on average. A thread's first window took 80.3 cycles on average. The window ports took 5.64 windows per cycle. Each of the eight ports had a request offered in every cycle and the payload buffer took one in 70.5% of them, and a window landed 4.4 cycles after its port took it, so the waits are spent before a port takes the request, while the other lanes of the port are served. At one window per 16 steps, 5.64 windows per cycle carry 90.2 steps per cycle, so the window fetch bandwidth of the payload buffer, and not the prefetch or the scheduler, now bounds the figure. In `top_utilization_mix_full` 69.6% of the slots stepped and 0.3% missed in the L1, 16.1% are empty because the lane's thread is in another warp, 4.9% lost a bank, 4.2% are empty beside a ready thread and 3.0% wait for a window, with 6.38 threads resident per lane (5.78 to 6.99), 5.65 windows fetched per cycle and the input held 27.5% of the cycles. Before the window prefetch, the same tests gave 69.3% and 69.0%, and 5.6% of the slots of `top_utilization_full` waited for a window. The accounting counts a slot as waiting for a window only when every resident thread of its lane has stepped to the end of its window and waits, so a prefetch in flight for a thread that still steps is not counted.
 
@@ -177,21 +177,24 @@ In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`
 
 The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,242,436, 344,636, 9,497, 1,680 and 22 times, and in that of `la_progress_full` 1,032,852, 181,794, 6,063, 876 and 64 times, with none longer. Both were run with the window prefetch. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
-`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 24 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`); the rest of `make formal-ci` was not rerun since. The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 41 deliberate test bugs of the mutant table, 32 are killed by their tests, 6 are proved equivalent with eqy (M10, M16, M23, M30, M32, M46), and 2 are waived with their reasons (M05, M33). One of the six rows drawn from the table parity logic survives its test (M49, see the Mutants section of the verification document). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
+`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 24 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`); the rest of `make formal-ci` was not rerun since. The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 41 deliberate test bugs of the mutant table, 33 are killed by their tests, 6 are proved equivalent with eqy (M10, M16, M23, M30, M32, M46), and 1 is waived with its reason (M05). M33, which ends a slot's retirement before its L2 sweep, is killed by `top_retire`, which times each retirement against the sweep and retires a slot twice. One of the six rows drawn from the table parity logic survives its test (M49, see the Mutants section of the verification document). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
+- The throughput target is met on the inline top only at the seed of its test. With planted matches drawn from the whole rule set, `top_throughput_full` gives 62.64 useful steps per cycle, but the same traffic on two more seeds gives 62.48 (`top_throughput_full_seed51`) and 62.13 (`top_throughput_full_seed52`) against 62.5, so the inline top has no margin on the target. The lookaside top gives 64.37. Of the slots of the inline run, 23.5% are empty because the lane's thread is in another warp and 11.6% lose a bank, and 17.5% of the L2 lookups miss. A measurement outside the test suite, with traffic that also meets the performance conditions but plants rules from 820 to 850 per group in about 30% of the segments, gave 47.7 to 53.0 useful steps per cycle on the inline top and 45.6 to 47.1 on the lookaside top. It has not been reproduced here, and the cause of the difference from the suite's figures was not found.
 - Lane utilization is missed on the inline top: `top_utilization_full` gives 69.8% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.9%. The window prefetch raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports (70.5% of the port cycles, with a request offered in every one), and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. More window bandwidth (a port that is not blocked by a higher-ranked request that is itself not granted, or more ports) is the next step, and it lies in the payload buffer and the window fetch ports.
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - Mutant M49 survives `cluster_l1_parity`: with the fault, an L1 parity error that finds every MSHR busy parks its step on the MSHR of the line's last fill instead of returning it as a loser. No test yet injects an L1 parity error while every MSHR is busy, and it is neither killed nor proved equivalent.
-- The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.61 useful steps per cycle, 43.2% and 41.2% of the issue slots useful in the last run of `make test ONLY="top_throughput top_utilization top_utilization_mix"`).
+- The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.57 useful steps per cycle, 47.7% and 44.4% of the issue slots useful in the last run of `make ci`).
 - Neither top has been shown to meet the 2,500 ps clock in the layout estimate of `make synth`. The last synthesis of the inline top that finished, `make synth-txd_inline_top SYNTH_THREADS=4`, ran on the tree before the hot-row descriptor and served-flag registers moved into the transition pipeline. It missed by 34.1 ps on the hot-row arbiter's served flags into the pipeline (`lane_served_r` to `i_hot_served`), by 27.3 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`) and by 15.9 ps on the MSHR request register out of it (`req_r` to `o_l2_req`), and every wake path met. The lookaside top was last synthesized from the release RTL, before the wake register moved (-26 ps). Five runs of `make synth` on the present tree ended when the machine ran out of memory, so neither top has figures for it. Synthesis builds the pipeline apart and gives the side outside each border bit about what it first estimated for it, so a flop that drives a pipeline input straight misses when the final estimate finds it later. The descriptor copy and the S3 served flags therefore now sit inside the pipeline (see the step loop in the specification). `make synth-unit-txd_cluster SYNTH_THREADS=2` on the present tree, with the window prefetch merged, gives 254,438 flops and +49 ps inside the units, and the estimate of the border bits misses by 30.5 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`), by 7.1 ps on the class into the pipeline (`o_issue_cls` to `i_issue_cls`), by 3.4 and 2.6 ps on the prefetch's issue flags out of the collector (`issue_window_last_r` to `o_issue_window_end`, `issue_more_r` to `o_issue_more`) and by 2.3 ps on the hot-row valid flags (`hot_r` to `o_hot_valid`). The served-flag and descriptor paths meet there. Only this run of the cluster alone builds the collector apart, and its window responses arrive at 20% of the period by the constraints. Both tops build the collector in place and time those paths whole. With the table memory parity merged, the same target gives 259,647 flops, 1,824 macros and -1 ps inside the units (263 s of CPU, 2.7 GB), and the estimate of the border bits misses by 14.3 ps on the L1 parity report out of the pipeline (`o_par_l1_report`, formed from the S4 parity flags and registered outside the pipeline, in the cluster) and by 7.0 ps on the prefetch's window-end flag out of the collector (`issue_window_last_r` to `o_issue_window_end`). Registering the report inside the pipeline, with the cluster passing it on, would keep its cycle and remove that border path; it is not built. Neither top was synthesized with the parity, because `make synth` needs 15 GB and could not run beside the test runs. The per-unit border report of the results files times every border bit over the whole netlist before buffering, with ideal clocks, and overstates misses on nets of large fan-out. In the last inline run its worst bits were the write-back's ready into the pipeline (`i_wake_ready`, -591.9 ps to the MSHR state), the finish port between the context manager and the ingress (`i_finish`, -487.8 ps), the pick entry into the collectors (`i_pick_entry`, -465.2 ps), the wake operands out of them (`o_wake_state_bits`, -383.6 ps), the hot-row banks out of the pipeline (`o_hot_bank`, -98.2 ps) and the L2 responses into the match unit (`o_resp` to `i_l2_resp`, -74.3 and -65.8 ps). The layout estimate buffers these nets and found no miss on them beyond the three paths named above, so it is the figure to meet.
 - The cluster and the L2 are not laid out to the end. Each parent is synthesized around its blocks (103,673 cells for the cluster and 106,449 for the L2) and places them. With blocks routed up to M7, the parent's power grid stopped with PDN-0006, because the block's VDD straps on M6 lie under the obstruction that its abstract puts on all of M7. The blocks now leave M7 to their parent. The L2 then passed its power grid around banks laid out that way, with a setup slack of -271 ps after the clock tree, but its global route ended with congestion, about 897,000 tracks over capacity, because the 10 um gaps between the banks leave no room for the L2's own wiring. The banks need wider spacing, or pins only on the sides that face the L2's queues. The cluster was not laid out again after the change. `txd_opcoll` and `txd_xpipe` pass alone only as laid out up to M7, and have not been laid out again up to M6.
 - `make gate` has not been run on the RTL of this release, with the pipeline border registers, the window prefetch and the table memory parity. Its equivalence checks and its three gate-level tests passed on the release 1.0 RTL.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
 - `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and `make pnr-whole` tries them (see Layout of the reduced build): that run was ended for lack of memory during timing repair after the clock tree. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
+- The protocol model of the MSHRs does not include a wake that is taken as a loser for want of room for its record. That path is in the lane queue proof and is run by the cluster tests `cluster_wake_credit` and `cluster_wake_credit_err` and the top-level `*_wake_credit*` tests.
+- The control unit testbench `tb_ctrl` was seen to stop in Verilator on the counter check `a_count_step` of CNT[28], on this release and the one before. It passes in the simulator, and its tests are not in the coverage lists, so its lines are counted only through the tops.
 - On a loaded machine the simulator can restart a long run after an internal fault, which makes that run several times slower.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
