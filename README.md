@@ -79,7 +79,7 @@ The test command is `make ci`. It makes the test cases, then runs `make lint`, `
 | `make formal` | Every SymbiYosys proof and cover, outside CI |
 | `make mutants` | Every planted fault of the mutant table, outside CI |
 
-`.ci/run` ran on a fresh clone with an empty HOME on eight cores in 1,385 s (23 minutes), with no other jobs on the machine. Lint, elaboration, the 14 CI proofs and `make coverage-ci` (97.5% of the lines, 94.7% of the branches and all 9 cover points of the test plan over the runs of `dv/coverage/ci.list`, 488 s) ran first, then the 245 tests in 717 s (5,610 s of CPU; 242 passed, and the 3 listed tests failed as listed), and `make mutants-ci` last (27 killed, 0 survived, 5 equivalent and 2 waived). Another run of the same tree took about three times as long, with about four times the CPU time in its tests. The simulator keeps a link file beside each cached image, rewrites it in place on every run and links more or less of a build from run to run on a busy machine, and later runs of the build inherit what the last run left, so the same test took 5.0 s of CPU in some runs and 17 to 30 s in others (the CI section of the verification document gives the runs). The test runner therefore gives each of its parallel runs a cache folder of its own, filled from the first run of its build, and the slow mark that the simulator can leave on a crowded machine is removed before each run. A `.ci/run` of the release 1.1 tree, on a fresh clone with an empty HOME, passed in 3,162 s (53 minutes) on eight cores while two full-size simulations and a synthesis of the cluster ran beside it. Lint, elaboration, the 14 CI proofs and `make coverage-ci` (95.8% of the lines, 91.4% of the branches and all 9 cover points, 1,157 s) came first, then 275 tests passed in 1,572 s (10,546 s of CPU, the longest `la_progress` and `top_counters_stall` at 221 s each), and `make mutants-ci` killed 31 rows, with 6 equivalent and 2 waived. That run did not yet have M48 among the CI rows. So the half hour that the requirements aim at is not met on a shared machine, and a run with no other jobs was not made. The unit tests and most top-level tests use one cluster of 32 lanes. `top_progress` and `la_progress` run on one cluster with 512 pages. The target tests, `top_progress_full`, `la_progress_full`, `top_counters_stall` and the synthesis use the full size. The simulator, synthesis, layout and equivalence tools and their versions are described in `tools/README.rst`.
+`.ci/run` ran on a fresh clone with an empty HOME on eight cores in 1,385 s (23 minutes), with no other jobs on the machine. Lint, elaboration, the 14 CI proofs and `make coverage-ci` (97.5% of the lines, 94.7% of the branches and all 9 cover points of the test plan over the runs of `dv/coverage/ci.list`, 488 s) ran first, then the 245 tests in 717 s (5,610 s of CPU; 242 passed, and the 3 listed tests failed as listed), and `make mutants-ci` last (27 killed, 0 survived, 5 equivalent and 2 waived). Another run of the same tree took about three times as long, with about four times the CPU time in its tests. The simulator keeps a link file beside each cached image, rewrites it in place on every run and links more or less of a build from run to run on a busy machine, and later runs of the build inherit what the last run left, so the same test took 5.0 s of CPU in some runs and 17 to 30 s in others (the CI section of the verification document gives the runs). The test runner therefore gives each of its parallel runs a cache folder of its own, filled from the first run of its build, and the slow mark that the simulator can leave on a crowded machine is removed before each run. A `.ci/run` of the release 1.1.1 tree, on a fresh clone with an empty HOME, passed in 3,954 s (66 minutes) on eight cores while full-size throughput runs, a gate-level equivalence check and other simulations ran beside it, at loads of 9 to 19. Lint, elaboration, the 14 CI proofs and `make coverage-ci` (95.7% of the lines, 90.6% of the branches and all 9 cover points, 1,234 s) came first, then 298 tests passed in 2,255 s (13,513 s of CPU, the longest `la_progress` at 296 s and `top_counters_stall` at 293 s) and the 3 listed tests failed as listed, and `make mutants-ci` killed 33 rows, with 6 equivalent and 1 waived. So the half hour that the requirements aim at is not met on a shared machine, and a run with no other jobs was not made. The unit tests and most top-level tests use one cluster of 32 lanes. `top_progress` and `la_progress` run on one cluster with 512 pages. The target tests, `top_progress_full`, `la_progress_full`, `top_counters_stall` and the synthesis use the full size. The simulator, synthesis, layout and equivalence tools and their versions are described in `tools/README.rst`.
 
 ### Layout of the reduced build
 
