@@ -190,7 +190,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.57 useful steps per cycle, 47.7% and 44.4% of the issue slots useful in the last run of `make ci`).
 - Neither top has been shown to meet the 2,500 ps clock in the layout estimate of `make synth`. The last synthesis of the inline top that finished, `make synth-txd_inline_top SYNTH_THREADS=4`, ran on the tree before the hot-row descriptor and served-flag registers moved into the transition pipeline. It missed by 34.1 ps on the hot-row arbiter's served flags into the pipeline (`lane_served_r` to `i_hot_served`), by 27.3 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`) and by 15.9 ps on the MSHR request register out of it (`req_r` to `o_l2_req`), and every wake path met. The lookaside top was last synthesized from the release RTL, before the wake register moved (-26 ps). Five runs of `make synth` on the present tree ended when the machine ran out of memory, so neither top has figures for it. Synthesis builds the pipeline apart and gives the side outside each border bit about what it first estimated for it, so a flop that drives a pipeline input straight misses when the final estimate finds it later. The descriptor copy and the S3 served flags therefore now sit inside the pipeline (see the step loop in the specification). `make synth-unit-txd_cluster SYNTH_THREADS=2` on the present tree, with the window prefetch merged, gives 254,438 flops and +49 ps inside the units, and the estimate of the border bits misses by 30.5 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`), by 7.1 ps on the class into the pipeline (`o_issue_cls` to `i_issue_cls`), by 3.4 and 2.6 ps on the prefetch's issue flags out of the collector (`issue_window_last_r` to `o_issue_window_end`, `issue_more_r` to `o_issue_more`) and by 2.3 ps on the hot-row valid flags (`hot_r` to `o_hot_valid`). The served-flag and descriptor paths meet there. Only this run of the cluster alone builds the collector apart, and its window responses arrive at 20% of the period by the constraints. Both tops build the collector in place and time those paths whole. With the table memory parity merged, the same target gives 259,647 flops, 1,824 macros and -1 ps inside the units (263 s of CPU, 2.7 GB), and the estimate of the border bits misses by 14.3 ps on the L1 parity report out of the pipeline (`o_par_l1_report`, formed from the S4 parity flags and registered outside the pipeline, in the cluster) and by 7.0 ps on the prefetch's window-end flag out of the collector (`issue_window_last_r` to `o_issue_window_end`). Registering the report inside the pipeline, with the cluster passing it on, would keep its cycle and remove that border path; it is not built. Neither top was synthesized with the parity, because `make synth` needs 15 GB and could not run beside the test runs. The per-unit border report of the results files times every border bit over the whole netlist before buffering, with ideal clocks, and overstates misses on nets of large fan-out. In the last inline run its worst bits were the write-back's ready into the pipeline (`i_wake_ready`, -591.9 ps to the MSHR state), the finish port between the context manager and the ingress (`i_finish`, -487.8 ps), the pick entry into the collectors (`i_pick_entry`, -465.2 ps), the wake operands out of them (`o_wake_state_bits`, -383.6 ps), the hot-row banks out of the pipeline (`o_hot_bank`, -98.2 ps) and the L2 responses into the match unit (`o_resp` to `i_l2_resp`, -74.3 and -65.8 ps). The layout estimate buffers these nets and found no miss on them beyond the three paths named above, so it is the figure to meet.
 - The cluster and the L2 are not laid out to the end. Each parent is synthesized around its blocks (103,673 cells for the cluster and 106,449 for the L2) and places them. With blocks routed up to M7, the parent's power grid stopped with PDN-0006, because the block's VDD straps on M6 lie under the obstruction that its abstract puts on all of M7. The blocks now leave M7 to their parent. The L2 then passed its power grid around banks laid out that way, with a setup slack of -271 ps after the clock tree, but its global route ended with congestion, about 897,000 tracks over capacity, because the 10 um gaps between the banks leave no room for the L2's own wiring. The banks need wider spacing, or pins only on the sides that face the L2's queues. The cluster was not laid out again after the change. `txd_opcoll` and `txd_xpipe` pass alone only as laid out up to M7, and have not been laid out again up to M6.
-- `make gate-equiv` does not pass on the release 1.1.1 RTL, and the gate-level netlist of the reduced block is not equal to its RTL. The L2 bank takes a `BANK` parameter since the table memory parity, which sets the bank number in its parity injection and error reports. The synthesis of the L2 part strips the parameters of its bank instances, so the equivalence check of `txd_l2` finds no bank of the name that its reference gives and stops (the same on the release 1.1 RTL), and the joined netlist builds all eight banks as bank 0. With the bank instances renamed by hand to the reference's names, outside the make targets, the L2 was proved in 116 s. The part's synthesis must keep one bank per `BANK` value and the check must name them as the reference does. `txd_xpipe` got no answer after 3,583 s on four threads and 6.8 GB, with one point undecided, bit 39 of `o_par_l1_report` (the top bit of the count of failing L1 parity reads, a population count over the 64 banks), and no difference found. Its RTL is the same as in release 1.1, which was not checked either. The three gate-level tests pass on the netlist.
+- `make gate-equiv` does not pass on the release 1.1.1 RTL, and the gate-level netlist of the reduced block is not equal to its RTL. The L2 bank takes a `BANK` parameter since the table memory parity, which sets the bank number in its parity injection and error reports. The synthesis of the L2 part strips the parameters of its bank instances, so the equivalence check of `txd_l2` finds no bank of the name that its reference gives and stops (the same on the release 1.1 RTL), and the joined netlist builds all eight banks as bank 0. With the bank instances renamed by hand to the reference's names, outside the make targets, the L2 was proved in 116 s. The part's synthesis must keep one bank per `BANK` value and the check must name them as the reference does. `txd_xpipe` got no answer after 3,583 s on four threads and 6.8 GB, with one point undecided, bit 39 of `o_par_l1_report` (the top bit of the count of failing L1 parity reads, a population count over the 64 banks), and no difference found. Its RTL is the same as in release 1.1, on which the check also got no answer after 1,783 s on two threads. The three gate-level tests pass on the netlist.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
 - `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and `make pnr-whole` tries them (see Layout of the reduced build): that run was ended for lack of memory during timing repair after the clock tree. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
 - The protocol model of the MSHRs does not include a wake that is taken as a loser for want of room for its record. That path is in the lane queue proof and is run by the cluster tests `cluster_wake_credit` and `cluster_wake_credit_err` and the top-level `*_wake_credit*` tests.
