@@ -28,7 +28,7 @@ Texoma-DFA is a multithreaded DFA regular-expression scan engine for a 100 Gb/s 
 
 ## Release
 
-This is release 1.1.1 of Texoma-DFA (see `CHANGELOG.md`). It mends five defects of release 1.1, which added even parity on every on-chip RAM that holds a copy of the rule tables to release 1.0: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. The throughput tests now plant matches drawn from the whole rule set. The lookaside top meets the throughput target with 64.37 useful steps per cycle, and the inline top meets it on the seed of its test with 62.64 but misses it on two more seeds (62.48 and 62.13). The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on the inline top at some seeds, lane utilization on the inline top (69.8% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
+This is release 1.1.1 of Texoma-DFA (see `CHANGELOG.md`). It mends five defects of release 1.1, which added even parity on every on-chip RAM that holds a copy of the rule tables to release 1.0: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. The throughput tests now plant matches drawn from the whole rule set. The lookaside top meets the throughput target with 64.37 useful steps per cycle, and the inline top meets it on the seed of its test with 62.64 but misses it on two more seeds (62.48 and 62.13). The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on the inline top at some seeds, lane utilization on the inline top (69.7% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
 
 ## Features
 
@@ -130,16 +130,16 @@ A unit too large for one layout is split along its own hierarchy. Its blocks are
 
 ## Results
 
-Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The planted matches are whole rules drawn from all 1,920 rules of the two groups, with fresh bytes for each class or wildcard of a rule every time it is planted. The throughput figures were measured on the present tree. The full-size lane utilization and progress figures were measured on the build with the window prefetch, before the registers at the pipeline border, the table memory parity and the mends of release 1.1.1 were merged into it, and those runs were not repeated. None of these changes adds a cycle to a step that finds no parity error and has room for its record. The progress traffic has flows of three groups, whose third thread the present build places on other clusters than that build did.
+Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The planted matches are whole rules drawn from all 1,920 rules of the two groups, with fresh bytes for each class or wildcard of a rule every time it is planted. The throughput figures were measured on the present tree. The inline top's full-size lane utilization and progress figures were also measured on the present tree. The lookaside top's full-size utilization and progress figures were measured on the build with the window prefetch, before the registers at the pipeline border, the table memory parity and the mends of release 1.1.1 were merged into it, and those runs were not repeated. None of these changes adds a cycle to a step that finds no parity error and has room for its record.
 
 | Figure | Result | Target | Build | Measured by |
 |---|---|---|---|---|
 | Throughput, 32K-state groups, 200-cycle DRAM | 62.64 useful steps per cycle (100.2 Gb/s), 1,829 distinct rules planted; 62.48 and 62.13 on two more seeds (see Known issues) | 62.5 steps per cycle | full size | `make test ONLY="top_throughput_full top_throughput_full_seed51 top_throughput_full_seed52" TEST_TIMEOUT=5400` |
 | Throughput on the lookaside top, 200-cycle host memory | 64.37 useful steps per cycle (103.0 Gb/s), 1,885 distinct rules planted, 930 s of CPU | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=5400` |
-| Lane utilization, regex tables that fit in L1 | 69.8% of issue slots useful (89.38 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
-| The same with 8 groups mixed | 69.9% (89.48 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
+| Lane utilization, regex tables that fit in L1 | 69.7% of issue slots useful (89.15 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
+| The same with 8 groups mixed | 69.8% (89.34 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
 | Lane utilization on the lookaside top | 73.6% of issue slots useful (94.25 steps per cycle), and 73.6% with 8 groups mixed (94.24 steps per cycle, payload in at 50.05 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
-| Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 76 cycles (mean 5.7) over a 100,000-cycle window with 32.0 threads resident per lane, and 89 cycles (mean 5.4) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
+| Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 82 cycles (mean 5.7) over a 100,000-cycle window with 32.0 threads resident per lane, and 89 cycles (mean 5.4) on the lookaside top with a slow host and a full completion ring, the latter on the build before the mends of release 1.1.1 | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
 | The same on one cluster, 32 threads resident per lane | 137 cycles (mean 22.7), and 126 cycles (mean 27.6) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | 1 cluster, 512 pages | `make test ONLY="top_progress la_progress"` |
 | Issue of a popped thread, oldest-first bound of 8 cycles | 11 cycles at most after its pop into a slot or join entry | bound plus 30 cycles | 1 cluster | `make test ONLY=top_starve_oldest` |
 | Warp slot loop, S0 to next S0 without a switch-out | 6 cycles at least | 6 cycles | 1 cluster | `make test ONLY=cluster_same_line` |
@@ -171,7 +171,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 
 The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 47.2% stepped, 1.8% missed in the L1, 11.6% lost a bank, 8.7% empty beside a ready thread, 23.5% empty because the lane's thread is in another warp, 6.1% parked on a miss, 1.2% otherwise. Of the 62.64 useful steps per cycle, 2.24 are completed at wakes. There are 6.47 threads resident per lane (lane means from 5.89 to 7.05, standard deviation 0.47). Per useful step, 0.661 steps are served by the hot-row table, 0.303 hit in the L1 and 0.036 miss. The L2 takes 1.97 lookups per cycle, of which 82.3% hit, 0.3% merge into a pending read and 17.5% miss, and the DRAM reads 0.0055 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 26.6 cycles: 1.0 waiting for the L2 request, 20.6 in the L2 and 5.0 from the fill to the wake. One answered by DRAM takes 231.3 cycles (1.0, 225.3 and 5.0). The L1 MSHRs are 29.4 of 32 open on average, 1.06 of them not yet sent, and no MSHR is free in 42.7% of the cycles. The payload buffer holds 87.7% of its pages in scan and 11.4% pending behind a segment of the same flow, and is full on average. The longest wait of a ready thread was 72 cycles. With the earlier planting of 256 fixed strings the same test gave 64.44, with 93.8% of the L2 lookups hitting and 0.0019 DRAM lines read per useful step, so the drop goes with the L2 misses of the deep rows of the many more rules that are now planted.
 
-In `top_utilization_full` the slots split into 69.8% stepped, 3.4% lost a bank, 3.9% empty beside a ready thread, 16.0% empty because the lane's thread is in another warp, 5.0% waiting for a window, 1.6% finished and not yet freed, and 0.3% with no warp issued. A thread steps every 8.8 cycles with 6.40 threads resident per lane (5.66 to 7.29, standard deviation 0.68), 94.5% of the steps are served by the hot-row table, and the input is held 27.3% of the cycles because the payload buffer is full. Of the window ends in the measuring window, 139,062 stepped on in the slot into a prefetched window, 17,491 found the next window landed after the step's issue and went back to the ready FIFO, and 396,003 waited for their window, 35.2 cycles on average. A thread's first window took 80.3 cycles on average. The window ports took 5.64 windows per cycle. Each of the eight ports had a request offered in every cycle and the payload buffer took one in 70.5% of them, and a window landed 4.4 cycles after its port took it, so the waits are spent before a port takes the request, while the other lanes of the port are served. At one window per 16 steps, 5.64 windows per cycle carry 90.2 steps per cycle, so the window fetch bandwidth of the payload buffer, and not the prefetch or the scheduler, now bounds the figure. In `top_utilization_mix_full` 69.6% of the slots stepped and 0.3% missed in the L1, 16.1% are empty because the lane's thread is in another warp, 4.9% lost a bank, 4.2% are empty beside a ready thread and 3.0% wait for a window, with 6.38 threads resident per lane (5.78 to 6.99), 5.65 windows fetched per cycle and the input held 27.5% of the cycles. Before the window prefetch, the same tests gave 69.3% and 69.0%, and 5.6% of the slots of `top_utilization_full` waited for a window. The accounting counts a slot as waiting for a window only when every resident thread of its lane has stepped to the end of its window and waits, so a prefetch in flight for a thread that still steps is not counted.
+In the run of `top_utilization_full` on the build with the window prefetch, which gave 69.8%, the slots split into 69.8% stepped, 3.4% lost a bank, 3.9% empty beside a ready thread, 16.0% empty because the lane's thread is in another warp, 5.0% waiting for a window, 1.6% finished and not yet freed, and 0.3% with no warp issued. A thread steps every 8.8 cycles with 6.40 threads resident per lane (5.66 to 7.29, standard deviation 0.68), 94.5% of the steps are served by the hot-row table, and the input is held 27.3% of the cycles because the payload buffer is full. Of the window ends in the measuring window, 139,062 stepped on in the slot into a prefetched window, 17,491 found the next window landed after the step's issue and went back to the ready FIFO, and 396,003 waited for their window, 35.2 cycles on average. A thread's first window took 80.3 cycles on average. The window ports took 5.64 windows per cycle. Each of the eight ports had a request offered in every cycle and the payload buffer took one in 70.5% of them, and a window landed 4.4 cycles after its port took it, so the waits are spent before a port takes the request, while the other lanes of the port are served. At one window per 16 steps, 5.64 windows per cycle carry 90.2 steps per cycle, so the window fetch bandwidth of the payload buffer, and not the prefetch or the scheduler, now bounds the figure. In `top_utilization_mix_full` 69.6% of the slots stepped and 0.3% missed in the L1, 16.1% are empty because the lane's thread is in another warp, 4.9% lost a bank, 4.2% are empty beside a ready thread and 3.0% wait for a window, with 6.38 threads resident per lane (5.78 to 6.99), 5.65 windows fetched per cycle and the input held 27.5% of the cycles. Before the window prefetch, the same tests gave 69.3% and 69.0%, and 5.6% of the slots of `top_utilization_full` waited for a window. The accounting counts a slot as waiting for a window only when every resident thread of its lane has stepped to the end of its window and waits, so a prefetch in flight for a thread that still steps is not counted.
 
 In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`) the payload buffer holds 76.7% of its pages in scan, 22.6% pending behind a segment of the same flow, 0.5% waiting for a thread and 0.1% being written, with 1.9 of its 2,048 pages free on average. That is 511.5 KiB of payload on average and 512 KiB at most. No page waits for its release once scanned, because the lookaside top frees each page as soon as every group's thread has moved past it. The window ports of this run had a request offered in every port cycle and took one in 74.3% of them, so 29,672 window ends stepped on in the slot and 548,986 waited, 62.6 cycles on average. In `top_throughput_full`, where the ports took a request in 50.8% of their cycles, all 398,366 window ends stepped on in the slot. The page monitor counts each page from its pop off the free list, and in every cycle of the run it found the states adding up to the pages taken, none of them negative, and the pages taken and the ingress free count making up the buffer. The test's own figure of payload held in the block, 671.2 KiB on average, counts a segment's payload from its DMA read to the write of its segment record, and so includes payload whose pages have already been freed.
 
@@ -184,7 +184,7 @@ The progress tests time every thread from the cycle it enters its lane's ready F
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
 - The throughput target is met on the inline top only at the seed of its test. With planted matches drawn from the whole rule set, `top_throughput_full` gives 62.64 useful steps per cycle, but the same traffic on two more seeds gives 62.48 (`top_throughput_full_seed51`) and 62.13 (`top_throughput_full_seed52`) against 62.5, so the inline top has no margin on the target. The lookaside top gives 64.37. Of the slots of the inline run, 23.5% are empty because the lane's thread is in another warp and 11.6% lose a bank, and 17.5% of the L2 lookups miss. A measurement outside the test suite, with traffic that also meets the performance conditions but plants rules from 820 to 850 per group in about 30% of the segments, gave 47.7 to 53.0 useful steps per cycle on the inline top and 45.6 to 47.1 on the lookaside top. It has not been reproduced here, and the cause of the difference from the suite's figures was not found.
-- Lane utilization is missed on the inline top: `top_utilization_full` gives 69.8% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.9%. The window prefetch raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports (70.5% of the port cycles, with a request offered in every one), and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. More window bandwidth (a port that is not blocked by a higher-ranked request that is itself not granted, or more ports) is the next step, and it lies in the payload buffer and the window fetch ports.
+- Lane utilization is missed on the inline top: `top_utilization_full` gives 69.7% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.8%, on the present tree. On the build with the window prefetch they gave 69.8% and 69.9%, and the prefetch had raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports (70.5% of the port cycles, with a request offered in every one), and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. More window bandwidth (a port that is not blocked by a higher-ranked request that is itself not granted, or more ports) is the next step, and it lies in the payload buffer and the window fetch ports.
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - Mutant M49 survives `cluster_l1_parity`: with the fault, an L1 parity error that finds every MSHR busy parks its step on the MSHR of the line's last fill instead of returning it as a loser. No test yet injects an L1 parity error while every MSHR is busy, and it is neither killed nor proved equivalent.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.57 useful steps per cycle, 47.7% and 44.4% of the issue slots useful in the last run of `make ci`).
