@@ -316,6 +316,32 @@ class Dfa:
         self.state_bits = max(1, (self.num_states - 1).bit_length())
         self.row_shift = max(0, (self.num_classes - 1).bit_length())
 
+    def renumber(self, order):
+        """Give the states new numbers: order lists old state numbers in their new order, and the
+        states it leaves out follow in their present order. The start state must stay 0."""
+        seen = set()
+        sequence = []
+        for state in list(order) + list(range(self.num_states)):
+            if state not in seen:
+                seen.add(state)
+                sequence.append(state)
+        if sequence[0] != 0:
+            raise BuildError("renumbering moves the start state")
+        number = {old: new for new, old in enumerate(sequence)}
+        self.next_state = [[number[target] for target in self.next_state[old]] for old in sequence]
+        self.accepts = [self.accepts[old] for old in sequence]
+
+    def trie_order(self, rules):
+        """States in the order that walking the rules, rule after rule, first reaches them, as a trie
+        built rule by rule creates its nodes. A class or wildcard is walked with its lowest byte."""
+        order = [0]
+        for _, text in rules:
+            state = 0
+            for mask in fixed_masks(parse_regex(text)):
+                state = self.next_state[state][self.class_map[(mask & -mask).bit_length() - 1]]
+                order.append(state)
+        return order
+
     def scan(self, data, state=0):
         """Yield (end offset, rule IDs) for every accept, and return the final state."""
         events = []
@@ -427,13 +453,26 @@ def fixed_shape(node):
     return False
 
 
+def fixed_masks(node):
+    """Byte sets of a rule whose strings all have the same byte sets."""
+    if not fixed_shape(node):
+        raise BuildError("the rule has alternatives or repeats")
+    return shape(node, None)
+
+
 def plant_rule_lines(profiles, nodes, seed, shapes_per_rule=8, longest=512):
     """Lines of plant_rules.txt: S INDEX MASK for each byte set, then R SVC RULE INDEX... for each
-    shape of every rule of the service class's groups, rules numbered from 0 within the class."""
+    shape of every rule of the service class's groups, rules numbered from 0 within the class, or
+    A SVC FIRST for a class whose groups are those of the earlier class FIRST."""
     rng = random.Random(seed)
     sets = {}
     lines = []
+    first_svc = {}
     for svc, groups in sorted(profiles.items(), key=lambda item: int(item[0])):
+        if tuple(groups) in first_svc:
+            lines.append(f"A {int(svc):x} {first_svc[tuple(groups)]:x}")
+            continue
+        first_svc[tuple(groups)] = int(svc)
         number = 0
         for node in (node for gid in groups for node in nodes[gid]):
             count = 1 if fixed_shape(node) else shapes_per_rule
@@ -445,7 +484,7 @@ def plant_rule_lines(profiles, nodes, seed, shapes_per_rule=8, longest=512):
                 indexes = [sets.setdefault(mask, len(sets)) for mask in masks]
                 lines.append(f"R {int(svc):x} {number:x} " + " ".join(f"{index:x}" for index in indexes))
             number += 1
-    return [f"S {index:x} {mask:064x}" for mask, index in sets.items()] + lines
+    return [f"S {index:x} {mask:064x}" for mask, index in sets.items()] + sorted(lines, key=lambda line: line[0] == "A")
 
 
 # ---------------------------------------------------------------------------
@@ -485,8 +524,11 @@ class Image:
                 out.write(f"{line:x} {bytes(reversed(self.lines[line])).hex()}\n")
 
 
-def layout_group(image, dfa):
-    """Place one group's table, class map and match records and return its descriptor."""
+def layout_group(image, dfa, list_pct=0, seed=1):
+    """Place one group's table, class map and match records and return its descriptor. With
+    list_pct, that share of the accepting states with one rule get a list of one rule ID."""
+    list_rng = random.Random(seed)
+    listed = [len(rules) > 1 or (len(rules) == 1 and list_rng.randrange(100) < list_pct) for rules in dfa.accepts]
     row_bytes = 4 << dfa.row_shift
     table_size = 1 << (dfa.state_bits + dfa.row_shift + 2)
     table_base = image.allocate(table_size, table_size)
@@ -496,7 +538,7 @@ def layout_group(image, dfa):
         entries = bytearray(row_bytes)
         for cls, target in enumerate(row):
             rules = dfa.accepts[target]
-            entry = target | (1 << 24 if rules else 0) | (1 << 25 if len(rules) > 1 else 0)
+            entry = target | (1 << 24 if rules else 0) | (1 << 25 if listed[target] else 0)
             entries[4 * cls:4 * cls + 4] = entry.to_bytes(4, "little")
         image.write(table_base + state * row_bytes, entries)
 
@@ -508,9 +550,9 @@ def layout_group(image, dfa):
     lists = bytearray()
     records = bytearray(4 * dfa.num_states)
     for state, rules in enumerate(dfa.accepts):
-        if len(rules) == 1:
+        if rules and not listed[state]:
             record = rules[0]
-        elif len(rules) > 1:
+        elif rules:
             if len(rules) > 255:
                 raise BuildError("more than 255 rules accept in one state")
             record = len(rules) << 24 | (len(records) + len(lists))
@@ -710,6 +752,53 @@ def content_rules(spec):
     return rules
 
 
+EVEN_ALPHABET = "abcdefghijklmnopqrstuvwxyz0123456789 ./-_:"
+
+
+def trie_size(trie, atoms):
+    """Add the atoms to a trie of dicts and return the number of nodes it added."""
+    added = 0
+    node = trie
+    for atom in atoms:
+        if atom not in node:
+            node[atom] = {}
+            added += 1
+        node = node[atom]
+    return added
+
+
+def even_rules(spec):
+    """Content rules with every length from 8 to 64 bytes equally likely and every byte drawn
+    evenly from EVEN_ALPHABET, letters matched in either case. In class_pct percent of the rules
+    the byte before the last is the class [0-9], and in gap_pct percent a one-byte wildcard. Rules
+    are added until their trie has more than trie_nodes nodes."""
+    rng = random.Random(spec.get("seed", 1))
+    low, high = spec.get("length", [8, 64])
+    class_pct = spec.get("class_pct", 10)
+    gap_pct = spec.get("gap_pct", 5)
+
+    def atom(char):
+        if char.isalpha():
+            return f"[{char}{char.upper()}]"
+        if char.isdigit():
+            return char
+        return "\\" + char
+
+    rules = []
+    trie = {}
+    nodes = 1
+    while nodes <= spec["trie_nodes"]:
+        atoms = [atom(rng.choice(EVEN_ALPHABET)) for _ in range(rng.randint(low, high))]
+        pick = rng.randrange(100)
+        if pick < class_pct:
+            atoms[-2] = "[0-9]"
+        elif pick < class_pct + gap_pct:
+            atoms[-2] = "."
+        nodes += trie_size(trie, atoms)
+        rules.append((spec["first_id"] + len(rules), "".join(atoms)))
+    return rules
+
+
 def resting_state(dfa, prefix, rng, length=4096):
     """The state that random bytes after the prefix visit most, other than the start state."""
     _, state = dfa.scan(prefix)
@@ -731,16 +820,20 @@ def build_slot(image, spec, slot):
             rules += random_literals(group["literals"])
         if "content" in group:
             rules += content_rules(group["content"])
+        if "even" in group:
+            rules += even_rules(group["even"])
         if len({rule_id for rule_id, _ in rules}) != len(rules):
             raise BuildError(f"group {gid} repeats a rule ID")
         if any(not 0 <= rule_id < 0xFFFF for rule_id, _ in rules):
             raise BuildError(f"group {gid} has a rule ID outside 0 to 0xFFFE")
         dfa = Dfa(rules)
+        if group.get("numbering", "breadth") == "trie":
+            dfa.renumber(dfa.trie_order(rules))
         low, high = group.get("states", [0, MAX_STATES])
         if not low <= dfa.num_states <= high:
             raise BuildError(f"group {gid} has {dfa.num_states} states, the case asks for {low} to {high}")
         result["dfas"][gid] = dfa
-        result["descriptors"][gid] = d = layout_group(image, dfa)
+        result["descriptors"][gid] = d = layout_group(image, dfa, group.get("list_pct", 0), gid)
         if "hot_prefix" in group:
             prefix = group["hot_prefix"].encode("latin-1").decode("unicode_escape").encode("latin-1")
             d["hot_state"] = resting_state(dfa, prefix, random.Random(gid))
@@ -818,6 +911,8 @@ def write_case(case_path, out_dir):
     with open(case_path) as f:
         case = json.load(f)
     name = os.path.splitext(os.path.basename(case_path))[0]
+    if "profile_all" in case:
+        case["profiles"] = {str(svc): case["profile_all"] for svc in range(NUM_PROFILES)}
     rng = random.Random(case.get("seed", 1))
     os.makedirs(out_dir, exist_ok=True)
     log(f"case {name}: building")
@@ -1009,6 +1104,33 @@ def selftest(count, seed):
             if failures <= 5:
                 log(f"MISMATCH content rules data {data!r}: dfa {from_dfa} re {from_re}")
 
+    # Check even-length rules numbered in trie order, with match lists, against re and the DRAM walk
+    rules = even_rules({"trie_nodes": 600, "seed": seed, "first_id": 200, "class_pct": 30, "gap_pct": 30})
+    dfa = Dfa(rules)
+    dfa.renumber(dfa.trie_order(rules))
+    nodes = [parse_regex(text) for _, text in rules]
+    matchers = [(rule_id, RuleMatcher(text)) for rule_id, text in rules]
+    image = Image()
+    layout = layout_group(image, dfa, 50, seed)
+    _, first_end = dfa.scan(bytes((mask & -mask).bit_length() - 1 for mask in fixed_masks(nodes[0])))
+    if dfa.trie_order(rules)[:3] != [0, 1, 2] or first_end != len(fixed_masks(nodes[0])):
+        failures += 1
+        log("MISMATCH trie numbering of the first rule")
+    log(f"selftest even rules: {len(rules)} rules, {dfa.num_states} states, {dfa.num_classes} classes")
+    for trial in range(count):
+        parts = [bytes(rng.getrandbits(8) for _ in range(rng.randint(0, 40)))]
+        for _ in range(rng.randint(0, 2)):
+            parts.append(generate(rng.choice(nodes), rng))
+            parts.append(bytes(rng.getrandbits(8) for _ in range(rng.randint(0, 20))))
+        data = b"".join(parts)
+        events, _ = dfa.scan(data)
+        from_dfa = sorted((end, rule) for end, rules_hit in events for rule in rules_hit)
+        from_re = sorted((end, rule_id) for rule_id, matcher in matchers for end in matcher.ends(data))
+        if from_dfa != from_re or walk_image(image, layout, data) != [(end, list(hit)) for end, hit in events]:
+            failures += 1
+            if failures <= 5:
+                log(f"MISMATCH even rules data {data!r}: dfa {from_dfa} re {from_re}")
+
     # Walk the DRAM image as the block does and compare with the DFA
     image = Image()
     for index, rules in enumerate(SELFTEST_GROUPS):
@@ -1033,7 +1155,7 @@ def selftest(count, seed):
     if failures:
         log(f"selftest FAILED: {failures} mismatches")
         return 1
-    log(f"selftest passed: {len(SELFTEST_GROUPS)} groups and one of content rules, {count} strings each")
+    log(f"selftest passed: {len(SELFTEST_GROUPS)} groups, one of content rules and one of even rules, {count} strings each")
     return 0
 
 
