@@ -62,6 +62,12 @@ class txd_lookaside_agent;
   int unsigned head_batch = 1;
   int unsigned publish_idle = 16;
 
+  // Descriptors kept posted at most, below the ring size when set; and when consume_period is set,
+  // the host reads the completion ring only every consume_period cycles, taking every record that
+  // is there and then writing CQ_HEAD
+  int unsigned sq_keep = 0;
+  int unsigned consume_period = 0;
+
   // Submission state
   txd_seg queue[$];
   txd_seg unpredicted[$];
@@ -353,6 +359,10 @@ class txd_lookaside_agent;
         continue;
       end
       if (queue.size() == 0) continue;
+      if (sq_keep > 0 && sq_outstanding() >= sq_keep) begin
+        if (tb_cycle - last_poll >= 8) poll_head();
+        continue;
+      end
       if (sq_outstanding() == sq_size() - 1) begin
         full_seen++;
         if (tb_cycle - last_poll >= 8) poll_head();
@@ -360,6 +370,7 @@ class txd_lookaside_agent;
       end
       begin
         int unsigned room = sq_size() - 1 - sq_outstanding();
+        if (sq_keep > 0 && sq_keep - sq_outstanding() < room) room = sq_keep - sq_outstanding();
         int unsigned count = $urandom_range(batch_max, 1);
         if (count > room) count = room;
         if (count > queue.size()) count = queue.size();
@@ -436,6 +447,10 @@ class txd_lookaside_agent;
         consume_wait--;
         continue;
       end
+      if (consume_period > 0) begin
+        if (tb_cycle % consume_period == 0) consume_all();
+        continue;
+      end
       begin
         logic [255:0] record = read_record(cq_head);
         int unsigned next = (cq_head + 1) & (cq_size() - 1);
@@ -458,6 +473,18 @@ class txd_lookaside_agent;
         end
       end
     end
+  endtask
+
+  // Take every record that the ring holds now, then write CQ_HEAD. Records whose write failed are
+  // not looked for, so this host serves only runs without DMA errors.
+  task consume_all();
+    forever begin
+      logic [255:0] record = read_record(cq_head);
+      if (record[0] != cq_phase) break;
+      take_record(record);
+      advance_head();
+    end
+    if (unpublished > 0) publish();
   endtask
 
   // Check every DMA beat against the rings and the payload placement

@@ -34,6 +34,19 @@ class txd_test_perf;
 
   // Conditions of the target traffic
   int unsigned target_flows = 2048;
+
+  // Knobs of the throughput traffic: planted segments and their share of planted bytes, service
+  // classes drawn at a flow's start, and on the lookaside top the descriptors kept posted and the
+  // period of the host's completion ring reads. Zero keeps the defaults.
+  int unsigned seg_plant_pct;
+  int unsigned seg_plant_per_mille;
+  bit seg_plant_until;
+  int unsigned svcs;
+  int unsigned sq_keep;
+  int unsigned consume_period;
+
+  // Cycles of each part of the window that gets its own line of figures
+  int unsigned part_cycles = 5000;
   int unsigned group_states_min = 0;
   int unsigned group_states_max = 0;
 
@@ -90,6 +103,13 @@ class txd_test_perf;
     if ($value$plusargs("OVERSIZE=%d", value)) cfg.oversize_budget = value;
     if ($value$plusargs("OVERSIZE_WEIGHT=%d", value)) cfg.len_weight[LEN_OVERSIZE] = value;
     if ($value$plusargs("FLOWS=%d", value)) flows = value;
+    if ($value$plusargs("SEG_PLANT_PCT=%d", value)) seg_plant_pct = value;
+    if ($value$plusargs("SEG_PLANT_PER_MILLE=%d", value)) seg_plant_per_mille = value;
+    if ($value$plusargs("SEG_PLANT_UNTIL=%d", value)) seg_plant_until = value != 0;
+    if ($value$plusargs("SVCS=%d", value)) svcs = value;
+    if ($value$plusargs("SQ_KEEP=%d", value)) sq_keep = value;
+    if ($value$plusargs("CONSUME_PERIOD=%d", value)) consume_period = value;
+    if ($value$plusargs("PART=%d", value)) part_cycles = value;
   endfunction
 
   // Reset, commit slot 0 and start the traffic generator
@@ -247,7 +267,10 @@ class txd_test_perf;
                       what, gen.window_made, gen.window_min_len, gen.window_max_len, gen.window_bytes,
                       gen.window_planted, 100.0 * share, gen.open_flows(), cfg.num_flows,
                       gen.window_flows.num(), expected));
-    if (share < 0.009 || share > 0.011) begin
+    if (cfg.seg_plant_until) begin
+      tb_note($sformatf("planted bytes are %.3f%% of the window's bytes: each planted segment is filled until %.1f%% of its bytes are written, so the share is not held at the 1%% of the target traffic and is not checked",
+                        100.0 * share, real'(cfg.seg_plant_per_mille) / 10.0));
+    end else if (share < 0.009 || share > 0.011) begin
       tb_error($sformatf("planted bytes are %.3f%% of the window's bytes, the target traffic asks for 0.9%% to 1.1%%",
                          100.0 * share));
     end
@@ -304,6 +327,11 @@ class txd_test_perf;
     return real'(delta) / real'(last.cycle[index] - first.cycle[index]);
   endfunction
 
+  function real per_step(snapshot_t first, snapshot_t last, int index);
+    longint unsigned steps = delta(first, last, CNT_STEPS);
+    return steps > 0 ? real'(delta(first, last, index)) / real'(steps) : 0.0;
+  endfunction
+
   function longint unsigned delta(snapshot_t first, snapshot_t last, int index);
     return (last.value[index] - first.value[index]) & 64'hFFFF_FFFF;
   endfunction
@@ -339,14 +367,22 @@ class txd_test_perf;
     fork
       sample_occupancy(window);
       begin
+        longint unsigned close = tb_cycle + window;
         longint unsigned left = window;
+        snapshot_t part_first = first;
         while (left > 0) begin
-          int unsigned step = left > 5000 ? 5000 : left;
+          int unsigned step = left > part_cycles ? part_cycles : left;
+          snapshot_t part_last;
           env.clocks(step);
-          left -= step;
-          tb_note($sformatf("%s window: %0d of %0d cycles, %0d segments in, %0d packets out",
-                            what, window - left, window, env.segments_in(), env.released()));
+          take_snapshot(part_last);
+          left = tb_cycle < close ? close - tb_cycle : 0;
+          tb_note($sformatf("%s window: %0d of %0d cycles, %0d segments in, %0d packets out; this part %.2f useful steps per cycle, per step %.4f L1 misses, %.4f L2 misses, %.4f bank-conflict losers, %.4f MSHR-full losers",
+                            what, window - left, window, env.segments_in(), env.released(),
+                            rate(part_first, part_last, CNT_STEPS),
+                            per_step(part_first, part_last, CNT_L1_MISSES), per_step(part_first, part_last, CNT_L2_MISSES),
+                            per_step(part_first, part_last, CNT_CONFLICTS), per_step(part_first, part_last, CNT_MSHR_FULL)));
           if (env.lookaside) ring_note();
+          part_first = part_last;
         end
       end
     join
@@ -434,6 +470,17 @@ class txd_test_perf;
     group_states_min = 31000;
     group_states_max = 34000;
     cfg.plant_rules = 1'b1;
+    cfg.seg_plant_pct = seg_plant_pct;
+    cfg.seg_plant_per_mille = seg_plant_per_mille;
+    cfg.seg_plant_until = seg_plant_until;
+    if (svcs > 0) begin
+      cfg.svc_list.delete();
+      for (int unsigned svc = 0; svc < svcs; svc++) cfg.svc_list.push_back(svc);
+    end
+    if (env.lookaside) begin
+      env.agent.sq_keep = sq_keep;
+      env.agent.consume_period = consume_period;
+    end
     bring_up();
     fork
       feed();

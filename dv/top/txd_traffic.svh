@@ -29,6 +29,15 @@ class txd_traffic_cfg;
   int unsigned plant_per_mille = 10;
   bit spread_plants = 1'b0;
 
+  // With seg_plant_pct set, plants go instead into that share of the segments, drawn at random.
+  // Each such segment takes the planted bytes owed at plant_per_mille since the last one, so the
+  // share of the whole traffic stays at the rate. With seg_plant_until set, each such segment is
+  // planted instead until seg_plant_per_mille of its own bytes have been written, and the last
+  // string written overshoots that share.
+  int unsigned seg_plant_pct = 0;
+  int unsigned seg_plant_per_mille = 0;
+  bit seg_plant_until = 1'b0;
+
   // Draw each plant from every rule of the service class's groups, with a fresh byte for each
   // class or wildcard, in place of the case's fixed match strings
   bit plant_rules = 1'b0;
@@ -368,7 +377,9 @@ class txd_traffic_gen;
   int unsigned shape_size[$];
   int unsigned rule_first[int unsigned][$];
   int unsigned rule_shapes[int unsigned][$];
+  // Rules planted, by their first shape
   bit rules_drawn[longint unsigned];
+  longint picked_rule;
   int unsigned oversize_used;
 
   // Statistics of what was made
@@ -466,6 +477,16 @@ class txd_traffic_gen;
         void'($sscanf(words[2], "%h", mask));
         for (int value = 0; value < 256; value++) if (mask[value]) members.push_back(byte'(value));
         set_members[words[1].atohex()] = members;
+      end else if (words.size() == 3 && words[0] == "A") begin
+        // A class whose groups are those of an earlier class shares its rules
+        int unsigned svc = words[1].atohex();
+        int unsigned first = words[2].atohex();
+        if (!rule_first.exists(first)) begin
+          tb_error({"plant_rules.txt: alias of a class with no rules in ", text});
+          continue;
+        end
+        rule_first[svc] = rule_first[first];
+        rule_shapes[svc] = rule_shapes[first];
       end else if (words.size() >= 4 && words[0] == "R") begin
         int unsigned svc = words[1].atohex();
         int unsigned rule = words[2].atohex();
@@ -645,9 +666,11 @@ class txd_traffic_gen;
   endfunction
 
   // A fixed match string of the case, or a fresh string of a rule drawn from all of the class's rules
+  // with the rule's first shape in picked_rule
   function void pick_plant(int unsigned svc, output byte text[$]);
     int unsigned rule;
     int unsigned shape;
+    picked_rule = -1;
     if (!cfg.plant_rules) begin
       text = plants[svc][$urandom_range(plants[svc].size() - 1)];
       return;
@@ -655,11 +678,16 @@ class txd_traffic_gen;
     text.delete();
     rule = $urandom_range(rule_first[svc].size() - 1);
     shape = rule_first[svc][rule] + $urandom_range(rule_shapes[svc][rule] - 1);
-    rules_drawn[longint'(svc) << 32 | rule] = 1'b1;
+    picked_rule = rule_first[svc][rule];
     for (int i = 0; i < shape_size[shape]; i++) begin
       int unsigned index = shape_sets[shape_first[shape] + i];
       text.push_back(set_members[index][$urandom_range(set_members[index].size() - 1)]);
     end
+  endfunction
+
+  // Count the rule of the last string picked as planted
+  function void mark_planted();
+    if (picked_rule >= 0) rules_drawn[picked_rule] = 1'b1;
   endfunction
 
   // Random bytes with matches planted at the configured rate
@@ -668,6 +696,11 @@ class txd_traffic_gen;
     int unsigned planted = 0;
     int unsigned tries = 0;
     seg.fill_random(length);
+    if (cfg.seg_plant_pct > 0) begin
+      plant_credit += real'(length) * real'(cfg.plant_per_mille) / 1000.0;
+      if ($urandom_range(99) < cfg.seg_plant_pct) segment_plant(seg, length);
+      return;
+    end
     if (cfg.spread_plants) begin
       spread_plant(seg, length);
       return;
@@ -679,6 +712,7 @@ class txd_traffic_gen;
       pick_plant(seg.svc, text);
       if (text.size() > length) continue;
       place(seg, $urandom_range(length - text.size()), text);
+      mark_planted();
       planted += text.size();
     end
     planted_bytes += planted;
@@ -703,6 +737,7 @@ class txd_traffic_gen;
       if (text.size() == 0 || total + text.size() > length) break;
       if (chance < 1.0 && real'($urandom_range(999_999)) >= chance * 1_000_000.0) break;
       picked.push_back(text);
+      mark_planted();
       total += text.size();
       plant_credit -= real'(text.size());
       if (chance < 1.0) break;
@@ -715,6 +750,32 @@ class txd_traffic_gen;
       place(seg, offset, picked[i]);
       offset += picked[i].size();
     end
+    planted_bytes += total;
+    seg_planted += total;
+  endfunction
+
+  // Plant whole strings at random offsets, where they may overlap. Without seg_plant_until, plant
+  // while the bytes owed cover the next string, and that string with a chance of the bytes owed
+  // over its length. With it, plant until seg_plant_per_mille of the segment has been written.
+  function void segment_plant(txd_seg seg, int unsigned length);
+    real owed = cfg.seg_plant_until ? real'(length) * real'(cfg.seg_plant_per_mille) / 1000.0 : plant_credit;
+    int unsigned total = 0;
+    int unsigned tries = 0;
+    if (!has_plants(seg.svc) || length == 0) return;
+    while (owed > 0.0 && tries++ < 100) begin
+      byte text[$];
+      pick_plant(seg.svc, text);
+      if (text.size() == 0 || text.size() > length) continue;
+      if (!cfg.seg_plant_until && real'(text.size()) > owed
+          && real'($urandom_range(999_999)) >= owed / real'(text.size()) * 1_000_000.0) begin
+        break;
+      end
+      place(seg, $urandom_range(length - text.size()), text);
+      mark_planted();
+      total += text.size();
+      owed -= real'(text.size());
+    end
+    if (!cfg.seg_plant_until) plant_credit = owed;
     planted_bytes += total;
     seg_planted += total;
   endfunction
