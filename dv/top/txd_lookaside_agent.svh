@@ -370,8 +370,8 @@ class txd_lookaside_agent;
       end
       begin
         int unsigned room = sq_size() - 1 - sq_outstanding();
-        if (sq_keep > 0 && sq_keep - sq_outstanding() < room) room = sq_keep - sq_outstanding();
         int unsigned count = $urandom_range(batch_max, 1);
+        if (sq_keep > 0 && sq_keep - sq_outstanding() < room) room = sq_keep - sq_outstanding();
         if (count > room) count = room;
         if (count > queue.size()) count = queue.size();
         if (sq_outstanding() == 0) head_moved = tb_cycle;

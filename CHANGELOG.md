@@ -1,5 +1,9 @@
 # Change log
 
+## 1.1.2 (2026-12-24)
+
+- Throughput tests on a second traffic: groups of rules of even length over 42 characters with their states numbered in trie order, all 64 service classes, and plants in a random 30% of the segments, either at 1% of the payload or filling each planted segment until 3.3% of its bytes are written. Both tops miss the throughput target on the second form, and the README says so. The tests print the figures of each part of their window, and the lookaside host can keep a fixed number of descriptors posted and read the completion ring at a fixed period.
+
 ## 1.1.1 (2026-12-23)
 
 - A wake whose step needs a match record and finds no room for it is taken as a loser and its thread issues the step again, so a wake no longer holds the MSHR fills while the records that would free the room wait for the parked threads. This removes a hang with flows of several groups over tables larger than the L1.
