@@ -29,11 +29,10 @@ class txd_traffic_cfg;
   int unsigned plant_per_mille = 10;
   bit spread_plants = 1'b0;
 
-  // With seg_plant_pct set, plants go instead into that share of the segments, drawn at random.
-  // Each such segment takes the planted bytes owed at plant_per_mille since the last one, so the
-  // share of the whole traffic stays at the rate. With seg_plant_until set, each such segment is
-  // planted instead until seg_plant_per_mille of its own bytes have been written, and the last
-  // string written overshoots that share.
+  // With seg_plant_pct set, plants go instead into that share of the segments, drawn at random,
+  // and each such segment takes seg_plant_per_mille of its own bytes on average. With
+  // seg_plant_until set, each such segment is planted until seg_plant_per_mille of its bytes have
+  // been written, and the last string written overshoots that share.
   int unsigned seg_plant_pct = 0;
   int unsigned seg_plant_per_mille = 0;
   bit seg_plant_until = 1'b0;
@@ -533,14 +532,14 @@ class txd_traffic_gen;
     end
     if (cfg.plant_rules) begin
       int shapes = load_rules({dir, "/plant_rules.txt"});
-      int unsigned rules = 0;
+      bit counted[int unsigned];
       if (shapes <= 0) begin
         tb_error({"no rule shapes in ", dir, "/plant_rules.txt"});
         return 1'b0;
       end
-      foreach (rule_first[svc]) rules += rule_first[svc].size();
+      foreach (rule_first[svc]) foreach (rule_first[svc][rule]) counted[rule_first[svc][rule]] = 1'b1;
       tb_note($sformatf("traffic: plants drawn from %0d rules (%0d shapes, %0d byte sets) of %0d service classes",
-                        rules, shapes, set_members.num(), rule_first.num()));
+                        counted.num(), shapes, set_members.num(), rule_first.num()));
     end
     void'(load_strings({dir, "/openers.txt"}, 1'b1));
     tb_note($sformatf("traffic: %0d match strings for %0d service classes, %0d openers", count,
@@ -697,7 +696,6 @@ class txd_traffic_gen;
     int unsigned tries = 0;
     seg.fill_random(length);
     if (cfg.seg_plant_pct > 0) begin
-      plant_credit += real'(length) * real'(cfg.plant_per_mille) / 1000.0;
       if ($urandom_range(99) < cfg.seg_plant_pct) segment_plant(seg, length);
       return;
     end
@@ -754,11 +752,11 @@ class txd_traffic_gen;
     seg_planted += total;
   endfunction
 
-  // Plant whole strings at random offsets, where they may overlap. Without seg_plant_until, plant
-  // while the bytes owed cover the next string, and that string with a chance of the bytes owed
-  // over its length. With it, plant until seg_plant_per_mille of the segment has been written.
+  // Plant whole strings at random offsets, where they may overlap, until seg_plant_per_mille of
+  // the segment is written. Without seg_plant_until, a string longer than the bytes still owed is
+  // planted only with a chance of the bytes owed over its length, so the share holds on average.
   function void segment_plant(txd_seg seg, int unsigned length);
-    real owed = cfg.seg_plant_until ? real'(length) * real'(cfg.seg_plant_per_mille) / 1000.0 : plant_credit;
+    real owed = real'(length) * real'(cfg.seg_plant_per_mille) / 1000.0;
     int unsigned total = 0;
     int unsigned tries = 0;
     if (!has_plants(seg.svc) || length == 0) return;
@@ -775,7 +773,6 @@ class txd_traffic_gen;
       total += text.size();
       owed -= real'(text.size());
     end
-    if (!cfg.seg_plant_until) plant_credit = owed;
     planted_bytes += total;
     seg_planted += total;
   endfunction

@@ -28,7 +28,7 @@ Texoma-DFA is a multithreaded DFA regular-expression scan engine for a 100 Gb/s 
 
 ## Release
 
-This is release 1.1.2 of Texoma-DFA (see `CHANGELOG.md`). Its RTL is that of release 1.1.1, which mended five defects of release 1.1: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Release 1.1 had added even parity on every on-chip RAM that holds a copy of the rule tables. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Both tops miss the throughput target. On groups numbered in trie order, with each planted segment filled until 3.3% of its bytes are written, which puts 1.9% of the payload inside planted matches, the inline top gives 43.81 useful steps per cycle and the lookaside top 46.21, because the L1 MSHRs that wait on DRAM for the deep rows of the planted rules limit both. With 1% of the payload planted into the same groups they give 68.80 and 71.32, and on the suite's breadth-first groups the inline top gives 62.13 to 62.64 at three seeds and the lookaside top 64.37. The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on both tops, lane utilization on the inline top (69.7% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
+This is release 1.1.2 of Texoma-DFA (see `CHANGELOG.md`). Its RTL is that of release 1.1.1, which mended five defects of release 1.1: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Release 1.1 had added even parity on every on-chip RAM that holds a copy of the rule tables. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Both tops miss the throughput target. On groups numbered in trie order, with each planted segment filled until 3.3% of its bytes are written, which puts 1.9% of the payload inside planted matches, the inline top gives 43.81 useful steps per cycle and the lookaside top 46.21, because the L1 MSHRs that wait on DRAM for the deep rows of the planted rules limit both. With 1% of the payload planted into the same groups they give 67.83 and 72.30, and on the suite's breadth-first groups the inline top gives 62.13 to 62.64 at three seeds and the lookaside top 64.37. The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on both tops, lane utilization on the inline top (69.7% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
 
 ## Features
 
@@ -130,18 +130,18 @@ A unit too large for one layout is split along its own hierarchy. Its blocks are
 
 ## Results
 
-Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The planted matches are whole rules drawn from all 1,920 rules of the two groups, with fresh bytes for each class or wildcard of a rule every time it is planted. A second throughput traffic (`*_throughput_trie`) has groups of 857 and 873 rules of 8 to 64 bytes drawn evenly over 42 characters (33,874 and 33,866 states in 43 byte classes), numbered in the order that walking the rules first reaches them, with the plants in a random 30% of the segments. Its `_dense` tests fill each planted segment until 3.3% of its bytes are written, which plants 1.9% of the payload (see Known issues). The verification document describes both traffics. The throughput figures were measured on the present tree. The inline top's full-size lane utilization and progress figures were also measured on the present tree. The lookaside top's full-size utilization and progress figures were measured on the build with the window prefetch, before the registers at the pipeline border, the table memory parity and the mends of release 1.1.1 were merged into it, and those runs were not repeated. None of these changes adds a cycle to a step that finds no parity error and has room for its record.
+Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The planted matches are whole rules drawn from all 1,920 rules of the two groups, with fresh bytes for each class or wildcard of a rule every time it is planted. A second throughput traffic (`*_throughput_trie`) has groups of 857 and 873 rules of 8 to 64 bytes drawn evenly over 42 characters (33,874 and 33,866 states in 43 byte classes), numbered in the order that walking the rules first reaches them, with the plants in a random 30% of the segments. Its `_dense` tests fill each planted segment until 3.3% of its bytes are written, which plants 1.9% of the payload (see Known issues). The verification document describes both traffics. The throughput figures were measured on the present tree. The inline top's full-size lane utilization and progress figures were also measured on the present tree. The lookaside top's full-size utilization and progress figures were also measured on the present tree, except the utilization with 8 groups mixed, which was measured on the build with the window prefetch, before the registers at the pipeline border, the table memory parity and the mends of release 1.1.1 were merged into it.
 
 | Figure | Result | Target | Build | Measured by |
 |---|---|---|---|---|
 | Throughput, 32K-state groups, 200-cycle DRAM | 62.64 useful steps per cycle (100.2 Gb/s), 1,829 distinct rules planted; 62.48 and 62.13 on two more seeds (see Known issues) | 62.5 steps per cycle | full size | `make test ONLY="top_throughput_full top_throughput_full_seed51 top_throughput_full_seed52" TEST_TIMEOUT=5400` |
 | Throughput on the lookaside top, 200-cycle host memory | 64.37 useful steps per cycle (103.0 Gb/s), 1,885 distinct rules planted, 930 s of CPU | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=5400` |
-| Throughput, trie-order groups, 1% of the payload planted in 30% of the segments | 68.80 useful steps per cycle on the inline top and 71.32 on the lookaside top | 62.5 steps per cycle | full size | `make test ONLY="top_throughput_trie la_throughput_trie" TEST_TIMEOUT=5400` |
+| Throughput, trie-order groups, 1% of the payload planted in 30% of the segments | 67.83 useful steps per cycle on the inline top and 72.30 on the lookaside top | 62.5 steps per cycle | full size | `make test ONLY="top_throughput_trie la_throughput_trie" TEST_TIMEOUT=5400` |
 | Throughput, trie-order groups, each planted segment filled until 3.3% of its bytes are written (1.92% and 1.91% of the payload planted) | 43.81 useful steps per cycle on the inline top and 46.21 on the lookaside top, and 50.72 and 55.29 in a window of 16,000 cycles after 8,000 (see Known issues) | 62.5 steps per cycle | full size | `make test ONLY="top_throughput_trie_dense la_throughput_trie_dense top_throughput_trie_dense_short la_throughput_trie_dense_short" TEST_TIMEOUT=5400` |
 | Lane utilization, regex tables that fit in L1 | 69.7% of issue slots useful (89.15 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
 | The same with 8 groups mixed | 69.8% (89.34 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
-| Lane utilization on the lookaside top | 73.6% of issue slots useful (94.25 steps per cycle), and 73.6% with 8 groups mixed (94.24 steps per cycle, payload in at 50.05 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
-| Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 82 cycles (mean 5.7) over a 100,000-cycle window with 32.0 threads resident per lane, and 89 cycles (mean 5.4) on the lookaside top with a slow host and a full completion ring, the latter on the build before the mends of release 1.1.1 | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
+| Lane utilization on the lookaside top | 73.6% of issue slots useful (94.18 steps per cycle), and 73.6% with 8 groups mixed (94.24 steps per cycle, payload in at 50.05 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
+| Longest wait of a ready thread from ready to its first issue, lanes near full, random backpressure, misses to DRAM | 82 cycles (mean 5.7) over a 100,000-cycle window with 32.0 threads resident per lane, and 82 cycles (mean 5.4) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | full size | `make test ONLY="top_progress_full la_progress_full" TEST_TIMEOUT=5400` |
 | The same on one cluster, 32 threads resident per lane | 137 cycles (mean 22.7), and 126 cycles (mean 27.6) on the lookaside top with a slow host and a full completion ring | 4,096 cycles | 1 cluster, 512 pages | `make test ONLY="top_progress la_progress"` |
 | Issue of a popped thread, oldest-first bound of 8 cycles | 11 cycles at most after its pop into a slot or join entry | bound plus 30 cycles | 1 cluster | `make test ONLY=top_starve_oldest` |
 | Warp slot loop, S0 to next S0 without a switch-out | 6 cycles at least | 6 cycles | 1 cluster | `make test ONLY=cluster_same_line` |
@@ -175,9 +175,9 @@ The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 i
 
 In the run of `top_utilization_full` on the build with the window prefetch, which gave 69.8%, the slots split into 69.8% stepped, 3.4% lost a bank, 3.9% empty beside a ready thread, 16.0% empty because the lane's thread is in another warp, 5.0% waiting for a window, 1.6% finished and not yet freed, and 0.3% with no warp issued. A thread steps every 8.8 cycles with 6.40 threads resident per lane (5.66 to 7.29, standard deviation 0.68), 94.5% of the steps are served by the hot-row table, and the input is held 27.3% of the cycles because the payload buffer is full. Of the window ends in the measuring window, 139,062 stepped on in the slot into a prefetched window, 17,491 found the next window landed after the step's issue and went back to the ready FIFO, and 396,003 waited for their window, 35.2 cycles on average. A thread's first window took 80.3 cycles on average. The window ports took 5.64 windows per cycle. Each of the eight ports had a request offered in every cycle and the payload buffer took one in 70.5% of them, and a window landed 4.4 cycles after its port took it, so the waits are spent before a port takes the request, while the other lanes of the port are served. At one window per 16 steps, 5.64 windows per cycle carry 90.2 steps per cycle, so the window fetch bandwidth of the payload buffer, and not the prefetch or the scheduler, now bounds the figure. In `top_utilization_mix_full` 69.6% of the slots stepped and 0.3% missed in the L1, 16.1% are empty because the lane's thread is in another warp, 4.9% lost a bank, 4.2% are empty beside a ready thread and 3.0% wait for a window, with 6.38 threads resident per lane (5.78 to 6.99), 5.65 windows fetched per cycle and the input held 27.5% of the cycles. Before the window prefetch, the same tests gave 69.3% and 69.0%, and 5.6% of the slots of `top_utilization_full` waited for a window. The accounting counts a slot as waiting for a window only when every resident thread of its lane has stepped to the end of its window and waits, so a prefetch in flight for a thread that still steps is not counted.
 
-In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`) the payload buffer holds 76.7% of its pages in scan, 22.6% pending behind a segment of the same flow, 0.5% waiting for a thread and 0.1% being written, with 1.9 of its 2,048 pages free on average. That is 511.5 KiB of payload on average and 512 KiB at most. No page waits for its release once scanned, because the lookaside top frees each page as soon as every group's thread has moved past it. The window ports of this run had a request offered in every port cycle and took one in 74.3% of them, so 29,672 window ends stepped on in the slot and 548,986 waited, 62.6 cycles on average. In `top_throughput_full`, where the ports took a request in 50.8% of their cycles, all 398,366 window ends stepped on in the slot. The page monitor counts each page from its pop off the free list, and in every cycle of the run it found the states adding up to the pages taken, none of them negative, and the pages taken and the ingress free count making up the buffer. The test's own figure of payload held in the block, 671.2 KiB on average, counts a segment's payload from its DMA read to the write of its segment record, and so includes payload whose pages have already been freed.
+In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`) the payload buffer holds 76.6% of its pages in scan, 22.7% pending behind a segment of the same flow, 0.5% waiting for a thread and 0.1% being written, with 2.0 of its 2,048 pages free on average. That is 511.5 KiB of payload on average and 512 KiB at most. No page waits for its release once scanned, because the lookaside top frees each page as soon as every group's thread has moved past it. The window ports of this run, on the present tree, had a request offered in every port cycle and took one in 74.3% of them, so 27,798 window ends stepped on in the slot, 4,010 found the next window landed after their issue and 551,631 waited, 62.9 cycles on average. In `top_throughput_full`, where the ports took a request in 50.8% of their cycles, all 398,366 window ends stepped on in the slot. The page monitor counts each page from its pop off the free list, and in every cycle of the run it found the states adding up to the pages taken, none of them negative, and the pages taken and the ingress free count making up the buffer. The test's own figure of payload held in the block, 671.2 KiB on average, counts a segment's payload from its DMA read to the write of its segment record, and so includes payload whose pages have already been freed.
 
-The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,242,436, 344,636, 9,497, 1,680 and 22 times, and in that of `la_progress_full` 1,032,852, 181,794, 6,063, 876 and 64 times, with none longer. Both were run with the window prefetch. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
+The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,242,436, 344,636, 9,497, 1,680 and 22 times, and in that of `la_progress_full` 1,134,718, 158,913, 4,840, 602 and 53 times, with none longer. Both were run on the present tree. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
 `make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 24 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`); the rest of `make formal-ci` was not rerun since. The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 41 deliberate test bugs of the mutant table, 33 are killed by their tests, 6 are proved equivalent with eqy (M10, M16, M23, M30, M32, M46), and 1 is waived with its reason (M05). M33, which ends a slot's retirement before its L2 sweep, is killed by `top_retire`, which times each retirement against the sweep and retires a slot twice. One of the six rows drawn from the table parity logic survives its test (M49, see the Mutants section of the verification document). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
 
@@ -185,8 +185,8 @@ The progress tests time every thread from the cycle it enters its lane's ready F
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
-- Both tops miss the throughput target. On the trie-order groups with each planted segment filled until 3.3% of its bytes are written, `top_throughput_trie_dense` gives 43.81 useful steps per cycle and `la_throughput_trie_dense` 46.21, against 62.5. In a window of 16,000 cycles after 8,000, `top_throughput_trie_dense_short` and `la_throughput_trie_dense_short` give 50.72 and 55.29, falling from 56.55 to 44.86 and from 60.99 to 47.96 over the four parts of the window. The last string planted into a segment overshoots its 3.3%, so this traffic puts 1.92% of the payload inside planted matches, where the performance conditions of the specification give 1%. Each useful step then takes 0.010 L1 MSHRs that are answered from DRAM, against 0.005 with 1% planted, and each of them is held for 230 cycles, while the 0.024 MSHRs per step that the L2 answers are held for 14. The 32 MSHRs of a cluster are open 30.1 on average and none is free in 56% of the cycles, so the 128 MSHRs of the block allow at most about 48.5 useful steps per cycle on this traffic. At 62.5 useful steps per cycle and 200 cycles of DRAM latency they allow at most about 0.0074 MSHRs answered from DRAM per useful step. The same groups with 1% of the payload planted give 68.80 (`top_throughput_trie`) and 71.32 (`la_throughput_trie`). On the suite's breadth-first groups the inline top gives 62.64 (`top_throughput_full`), 62.48 (`top_throughput_full_seed51`) and 62.13 (`top_throughput_full_seed52`), so it has no margin there, and the lookaside top gives 64.37 (`la_throughput_full`). Of the slots of the inline run at seed 50, 23.5% are empty because the lane's thread is in another warp and 11.6% lose a bank, and 17.5% of the L2 lookups miss. The four dense tests and the two extra seeds are in `dv/known_failing.list`.
-- The L1 set of a line is bit 2 to bit 0 of its line address. A row of 33 to 64 entries spans four lines, so those bits are one bit of the state and the class part, and the lines of classes 0 to 15, where most random bytes fall, use two of the eight sets of each bank. A cache model run outside the suite over both throughput traffics found 9% fewer L1 misses per step on the breadth-first groups and 32% fewer on the trie-order groups with the set taken from bits 8 to 6 instead. The set function of the L1 is not changed.
+- Both tops miss the throughput target. On the trie-order groups with each planted segment filled until 3.3% of its bytes are written, `top_throughput_trie_dense` gives 43.81 useful steps per cycle and `la_throughput_trie_dense` 46.21, against 62.5. In a window of 16,000 cycles after 8,000, `top_throughput_trie_dense_short` and `la_throughput_trie_dense_short` give 50.72 and 55.29, falling from 56.55 to 44.86 and from 60.99 to 47.96 over the four parts of the window. The last string planted into a segment overshoots its 3.3%, so this traffic puts 1.92% of the payload inside planted matches, where the performance conditions of the specification give 1%. Each useful step then takes 0.010 L1 MSHRs that are answered from DRAM, against 0.005 with 1% planted, and each of them is held for 230 cycles, while the 0.024 MSHRs per step that the L2 answers are held for 14. The 32 MSHRs of a cluster are open 30.1 on average and none is free in 56% of the cycles, so the 128 MSHRs of the block allow at most about 48.5 useful steps per cycle on this traffic. At 62.5 useful steps per cycle and 200 cycles of DRAM latency they allow at most about 0.0074 MSHRs answered from DRAM per useful step. The same groups with 1% of the payload planted give 67.83 (`top_throughput_trie`) and 72.30 (`la_throughput_trie`). On the suite's breadth-first groups the inline top gives 62.64 (`top_throughput_full`), 62.48 (`top_throughput_full_seed51`) and 62.13 (`top_throughput_full_seed52`), so it has no margin there, and the lookaside top gives 64.37 (`la_throughput_full`). Of the slots of the inline run at seed 50, 23.5% are empty because the lane's thread is in another warp and 11.6% lose a bank, and 17.5% of the L2 lookups miss. In a diagnostic run outside the make targets, with a monitor on the transition pipeline, the L1 steps that lost on `top_throughput_trie_dense_short` were 55% misses held for want of a free MSHR, 31% misses that lost the cluster's one MSHR allocation of the cycle or found both ways of their set pending, and 14% bank conflicts, and on `top_throughput_full_seed52` 46%, 37% and 17%. The four dense tests and the two extra seeds are in `dv/known_failing.list`.
+- The L1 set of a line is bit 2 to bit 0 of its line address. A row of 33 to 64 entries spans four lines, so those bits are one bit of the state and the class part, and the lines of classes 0 to 15, where most random bytes fall, use two of the eight sets of each bank. In a trial outside the make targets with the set taken from bits 8 to 6 instead, `top_throughput_trie_dense_short` gave 55.50 useful steps per cycle in place of 50.72, with 16% fewer L1 misses, and `top_throughput_full_seed52` gave 62.11 in place of 62.13. The set function of the L1 is not changed.
 - Lane utilization is missed on the inline top: `top_utilization_full` gives 69.7% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.8%, on the present tree. On the build with the window prefetch they gave 69.8% and 69.9%, and the prefetch had raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports (70.5% of the port cycles, with a request offered in every one), and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. More window bandwidth (a port that is not blocked by a higher-ranked request that is itself not granted, or more ports) is the next step, and it lies in the payload buffer and the window fetch ports.
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - Mutant M49 survives `cluster_l1_parity`: with the fault, an L1 parity error that finds every MSHR busy parks its step on the MSHR of the line's last fill instead of returning it as a loser. No test yet injects an L1 parity error while every MSHR is busy, and it is neither killed nor proved equivalent.
@@ -202,4 +202,4 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
 - The lookaside payload player loses one cycle per segment whose payload address is not 64-byte aligned.
-- The lookaside tests print the payload held in the block from each segment's DMA read to its segment record, so the figure passes the buffer's 512 KiB (671 KiB in `la_utilization_full`) although the buffer holds at most 512 KiB.
+- The lookaside tests print the payload held in the block from each segment's DMA read to its segment record, so the figure passes the buffer's 512 KiB (670 KiB in `la_utilization_full`) although the buffer holds at most 512 KiB.
