@@ -5,11 +5,12 @@
 # EQCHECK_HINTS may name the folder of synthesis stages of the netlist, which
 # the checker takes as hints, EQCHECK_BLACKBOX the modules that both sides
 # leave as black boxes, and EQCHECK_PARAMETERS the top's parameters
-# (NAME=VALUE) that synthesis was given. EQCHECK_OPEN_X=1 lets the netlist
-# take any value where the RTL leaves one open (x), which the pass line then
-# names. The checker refuses inputs in its working folder and paths through
-# symbolic links, so it runs in the real path of FOLDER with its inputs in
-# FOLDER/in.
+# (NAME=VALUE) that synthesis was given. EQCHECK_BOXES_BY_PARAMETERS=1 names
+# each black box by its parameters, for a netlist synthesized so.
+# EQCHECK_OPEN_X=1 lets the netlist take any value where the RTL leaves one
+# open (x), which the pass line then names. The checker refuses inputs in its
+# working folder and paths through symbolic links, so it runs in the real
+# path of FOLDER with its inputs in FOLDER/in.
 
 set -euo pipefail
 
@@ -36,6 +37,9 @@ done
 for parameter in ${EQCHECK_PARAMETERS:-}; do
   ref_options+=(-G "$parameter")
 done
+if [ "${EQCHECK_BOXES_BY_PARAMETERS:-0}" = 1 ]; then
+  ref_options+=(--boxes-by-parameters)
+fi
 gatesyn ref --top "$top" --ignore-assertions "${ref_options[@]}" \
   --findings "$folder/findings.txt" -o "$folder/in/ref.v" -f "$file_list" \
   > "$folder/ref.log" 2>&1 || { tail -n 20 "$folder/ref.log"; exit 1; }

@@ -99,6 +99,11 @@ foreach module [env_list SYNTH_BLACKBOX] {
 foreach parameter [env_list SYNTH_PARAMETERS] {
   lappend rtl_options -parameter $parameter
 }
+
+# Name each black box by its parameters, as the reference of the check does
+if {[env_list SYNTH_BOXES_BY_PARAMETERS] eq {1}} {
+  lappend rtl_options -boxes_by_parameters
+}
 read_rtl -top $top -ignore_assertions {*}$rtl_options {*}$rtl_files
 foreach sdc [env_list SYNTH_SDC] {
   read_sdc $sdc

@@ -40,6 +40,10 @@ SYNTH_EFFORT ?=
 # Time the borders of the kept units over the whole netlist (0 to leave out)
 SYNTH_BORDERS ?= 1
 
+# Name each black box that takes parameters by their values (1), as
+# module__hash, for a unit whose boxes are built once for each set
+SYNTH_BOXES_BY_PARAMETERS ?= 0
+
 SYNTH_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
 SYNTH_MACROS = $(sort $(basename $(notdir $(wildcard rtl/lib/macros/*.sv))))
 SYNTH_CELL_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
@@ -71,8 +75,13 @@ SYNTH = test -z '$(SYNTH_MACROS_MISSING)' \
   SYNTH_KEEP='$(4)' SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
   SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_DEFINES='$(SYNTH_DEFINES)' \
   SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' SYNTH_BORDERS=$(SYNTH_BORDERS) \
+  SYNTH_BOXES_BY_PARAMETERS=$(SYNTH_BOXES_BY_PARAMETERS) \
   gatesyn tools/synth.tcl $(1) $(2) $(3) > $(3).log 2>&1 \
   || { tail -n 30 $(3).log; exit 1; }
+
+# Name that synthesis gave a black box of module $(2) with parameters $(3)
+# (NAME=VALUE) under SYNTH_BOXES_BY_PARAMETERS, from its log $(1)
+BOX_NAME = $(PYTHON) tools/box_name.py --log $(1) --module $(2) $(3)
 
 # Summary by unit of top $(1) from reports in $(2), for units $(3), made by
 # target $(4), into file $(5)
@@ -100,6 +109,7 @@ EQUIV_RSS_GB ?= 8
 EQUIV_OPEN_X ?= 0
 EQUIV = EQCHECK_WALL_S=$(EQUIV_WALL_S) EQCHECK_THREADS=$(EQUIV_THREADS) EQCHECK_RSS_GB=$(EQUIV_RSS_GB) \
   EQCHECK_HINTS=$(5) EQCHECK_PARAMETERS='$(SYNTH_PARAMETERS)' EQCHECK_OPEN_X=$(EQUIV_OPEN_X) \
+  EQCHECK_BOXES_BY_PARAMETERS=$(SYNTH_BOXES_BY_PARAMETERS) \
   tools/eqcheck.sh $(1) $(2) $(3) $(4) $(SYNTH_LIBS)
 
 # Equivalence as above, with the modules of $(6) left as black boxes
