@@ -127,8 +127,24 @@ pnr: pnr-$(PNR_TOP)
 # unit as make pnr-txd_l2). A unit that misses fails its target, and the
 # others still run.
 PNR_UNITS ?= txd_axi_master txd_egress_inline txd_ctrl txd_ingress txd_payload_buf txd_fcm \
-  txd_match txd_opcoll txd_xpipe txd_cluster txd_l2_bank txd_l2 txd_dma txd_egress_lookaside \
-  txd_page_free
+  txd_match txd_opcoll txd_xpipe txd_cluster $(PNR_BANK_PARTS) txd_l2 txd_dma \
+  txd_egress_lookaside txd_page_free
+
+# The L2 gives each bank its number (BANK), which its parity injection match
+# and error reports hold, so the bank is built once for each number, as the
+# part txd_l2_bank_B. The L2 is synthesized with its banks named by their
+# parameters, as the reference of its equivalence check names them, and every
+# netlist past synthesis then names bank B after its part. The checks take
+# the names that synthesis wrote.
+PNR_L2_BANKS ?= 0 1 2 3 4 5 6 7
+PNR_BANK_PARTS = $(addprefix txd_l2_bank_,$(PNR_L2_BANKS))
+PNR_BOX_PARTS_txd_l2 ?= $(PNR_BANK_PARTS)
+$(foreach b,$(PNR_L2_BANKS),$(eval PNR_MODULE_txd_l2_bank_$(b) ?= txd_l2_bank)\
+  $(eval PNR_PARAMETERS_txd_l2_bank_$(b) ?= $$(PNR_PARAMETERS_txd_l2_bank) BANK=$(b)))
+
+# Module of a part, and of a list of parts
+pnr_module = $(or $(PNR_MODULE_$(1)),$(1))
+pnr_modules = $(sort $(foreach p,$(1),$(call pnr_module,$(p))))
 
 # The units of the lookaside top alone come from its build. The early page
 # free is only built there.
@@ -145,7 +161,7 @@ pnr-units:
 # their abstracts (a LEF view and a timing model at each corner). The eight
 # operand collectors of the cluster share one block.
 PNR_BLOCKS_txd_cluster ?= txd_opcoll txd_xpipe
-PNR_BLOCKS_txd_l2 ?= txd_l2_bank
+PNR_BLOCKS_txd_l2 ?= $(PNR_BANK_PARTS)
 PNR_ALL_BLOCKS = $(sort $(foreach u,$(PNR_UNITS),$(PNR_BLOCKS_$(u))))
 export LAYOUT_BLOCK_UNITS = $(PNR_ALL_BLOCKS)
 pnr_abstract = $(PNR)/$(1)/flow/results/asap7/$(1)/base/$(1).lef
@@ -177,10 +193,10 @@ pnr-synth-% $(PNR)/parts/%/netlist.v $(PNR)/glue/%/netlist.v: SYNTH_BORDERS = 0
 # collector and transition pipeline as black boxes, the L2 around its banks,
 # and the top's glue around the units. The parts are joined into one netlist,
 # which is laid out as one design. The one cluster and its pipeline take their
-# default parameters, and the bank is built with the port width that the L2
-# gives it, so the override of them is dropped from the joined netlist.
-PNR_PARTS_txd_inline_top ?= txd_xpipe txd_l2 txd_l2_bank txd_cluster txd_opcoll txd_match \
-  txd_payload_buf txd_fcm txd_ingress txd_ctrl txd_axi_master txd_egress_inline
+# default parameters, so the override of them is dropped from the joined
+# netlist.
+PNR_PARTS_txd_inline_top ?= txd_xpipe txd_l2 $(PNR_BANK_PARTS) txd_cluster txd_opcoll \
+  txd_match txd_payload_buf txd_fcm txd_ingress txd_ctrl txd_axi_master txd_egress_inline
 PNR_BOXES_txd_inline_top ?= txd_ingress txd_payload_buf txd_fcm txd_cluster txd_match txd_l2 \
   txd_axi_master txd_ctrl txd_egress_inline
 PNR_BOXES_txd_cluster ?= txd_opcoll txd_xpipe
@@ -192,40 +208,83 @@ PNR_SYNTH_J ?= 1
 PNR_BOXES_txd_l2 ?= txd_l2_bank
 PNR_PARAMETERS_txd_l2_bank ?= PORT_W=2
 
+# Rename, in a netlist past synthesis, the module of part $(1) to the part,
+# and its boxes to the parts that stand for them, by the renaming $(2) that
+# pnr_box_names writes. pnr_names_back gives the names of synthesis again.
+pnr_names = $(if $(PNR_MODULE_$(1)),-e 's/^module $(PNR_MODULE_$(1))\b/module $(1)/') \
+  $(if $(PNR_BOX_PARTS_$(1)),-f $(2))
+pnr_names_back = $(if $(PNR_MODULE_$(1)),-e 's/^module $(1)\b/module $(PNR_MODULE_$(1))/') \
+  $(if $(PNR_BOX_PARTS_$(1)),-f $(2).back)
+
+# Write the renaming $(3) from the boxes that synthesis named by their
+# parameters, in its log $(1), to the parts of $(2) built with the same
+# parameters, and the renaming back to $(3).back
+pnr_box_names = rm -f $(3).new $(3).back && \
+  $(foreach p,$(2),name=$$($(call BOX_NAME,$(1),$(call pnr_module,$(p)),$(PNR_PARAMETERS_$(p)))) \
+  && printf 's/^\\( *\\)%s /\\1%s /\n' $$name $(p) >> $(3).new \
+  && printf 's/^\\( *\\)%s /\\1%s /\n' $(p) $$name >> $(3).back &&) \
+  mv $(3).new $(3)
+
+# Fail where netlist $(2) places no part of $(1), or a box of their module
+# that no part stands for
+pnr_boxes_placed = $(foreach p,$(1),grep -q '^ *$(p) ' $(2) \
+  || { echo "pnr: $(2) places no $(p)"; exit 1; };) \
+  $(foreach m,$(call pnr_modules,$(1)),! grep -n '^ *$(m)__' $(2) \
+  || { echo "pnr: $(2) holds a box of $(m) that no part was built for"; exit 1; };)
+
 pnr-synth-% pnr-equiv-%: SYNTH_PARAMETERS = $(PNR_PARAMETERS_$*)
+pnr-synth-% pnr-equiv-%: SYNTH_BOXES_BY_PARAMETERS = $(if $(PNR_BOX_PARTS_$*),1,0)
 pnr-synth-%:
 	@mkdir -p $(PNR)/$*/synth
 	$(if $(PNR_PARTS_$*),@$(MAKE) --no-print-directory pnr-join-$*,\
 	  @echo "pnr: synthesis of $*, log in $(PNR)/$*/synth.log")
-	$(if $(PNR_PARTS_$*),,$(call SYNTH_STAGED_BOXED,$*,$(or $(PNR_FLIST_$*),$(PNR_FLIST)),$(PNR)/$*/synth,,$(PNR)/$*/stages,$(PNR_BLOCKS_$*)))
-	$(if $(PNR_BLOCKS_$*),$(PNR_DROP_PARAMETERS) -i $(PNR)/$*/synth/netlist.v)
+	$(if $(PNR_PARTS_$*),,$(call SYNTH_STAGED_BOXED,$(call pnr_module,$*),$(or $(PNR_FLIST_$*),$(PNR_FLIST)),$(PNR)/$*/synth,,$(PNR)/$*/stages,$(call pnr_modules,$(PNR_BLOCKS_$*))))
+	$(if $(PNR_BOX_PARTS_$*),$(call pnr_box_names,$(PNR)/$*/synth.log,$(PNR_BOX_PARTS_$*),$(PNR)/$*/synth/boxes.sed))
+	$(if $(PNR_BLOCKS_$*)$(PNR_MODULE_$*),$(PNR_DROP_PARAMETERS) $(call pnr_names,$*,$(PNR)/$*/synth/boxes.sed) -i $(PNR)/$*/synth/netlist.v)
+	$(if $(PNR_BOX_PARTS_$*),$(call pnr_boxes_placed,$(PNR_BOX_PARTS_$*),$(PNR)/$*/synth/netlist.v))
 
 $(PNR)/parts/%/netlist.v: SYNTH_PARAMETERS = $(PNR_PARAMETERS_$*)
+$(PNR)/parts/%/netlist.v: SYNTH_BOXES_BY_PARAMETERS = $(if $(PNR_BOX_PARTS_$*),1,0)
 $(PNR)/parts/%/netlist.v:
 	@mkdir -p $(PNR)/parts
 	@echo "pnr: synthesis of $* alone, log in $(PNR)/parts/$*.log"
-	$(call SYNTH_STAGED_BOXED,$*,$(PNR_FLIST),$(PNR)/parts/$*,,$(PNR)/parts/$*.stages,$(PNR_BOXES_$*))
+	$(call SYNTH_STAGED_BOXED,$(call pnr_module,$*),$(PNR_FLIST),$(PNR)/parts/$*,,$(PNR)/parts/$*.stages,$(PNR_BOXES_$*))
+
+$(PNR)/parts/%/boxes.sed: $(PNR)/parts/%/netlist.v
+	$(call pnr_box_names,$(PNR)/parts/$*.log,$(PNR_BOX_PARTS_$*),$@)
+
+# Keep the parts when a check builds them
+.PRECIOUS: $(PNR)/parts/%/netlist.v $(PNR)/parts/%/boxes.sed $(PNR)/glue/%/netlist.v
 
 $(PNR)/glue/%/netlist.v:
 	@mkdir -p $(PNR)/glue
 	@echo "pnr: synthesis of the glue of $*, log in $(PNR)/glue/$*.log"
 	$(call SYNTH_BOXED,$*,$(PNR_FLIST),$(PNR)/glue/$*,,$(PNR_BOXES_$*))
 
-PNR_DROP_PARAMETERS = sed 's/^\( *txd_\(cluster\|xpipe\|l2_bank\)\) \#(.*) /\1 /'
+PNR_DROP_PARAMETERS = sed -e 's/^\( *txd_\(cluster\|xpipe\)\) \#(.*) /\1 /'
 
 pnr-join-%:
 	@$(MAKE) --no-print-directory -j $(PNR_SYNTH_J) \
-	  $(foreach u,$(PNR_PARTS_$*),$(PNR)/parts/$(u)/netlist.v) $(PNR)/glue/$*/netlist.v
-	$(PNR_DROP_PARAMETERS) $(PNR)/glue/$*/netlist.v \
-	  $(foreach u,$(PNR_PARTS_$*),$(PNR)/parts/$(u)/netlist.v) > $(PNR)/$*/synth/netlist.v
+	  $(foreach u,$(PNR_PARTS_$*),$(PNR)/parts/$(u)/netlist.v $(if $(PNR_BOX_PARTS_$(u)),$(PNR)/parts/$(u)/boxes.sed)) \
+	  $(PNR)/glue/$*/netlist.v
+	{ $(PNR_DROP_PARAMETERS) $(PNR)/glue/$*/netlist.v && \
+	  $(foreach u,$(PNR_PARTS_$*),$(PNR_DROP_PARAMETERS) $(call pnr_names,$(u),$(PNR)/parts/$(u)/boxes.sed) \
+	    $(PNR)/parts/$(u)/netlist.v &&) true; } > $(PNR)/$*/synth/netlist.v.new
+	$(call pnr_boxes_placed,$(foreach u,$(PNR_PARTS_$*),$(PNR_BOX_PARTS_$(u))),$(PNR)/$*/synth/netlist.v.new)
+	mv $(PNR)/$*/synth/netlist.v.new $(PNR)/$*/synth/netlist.v
 	@echo "pnr: $(PNR)/$*/synth/netlist.v joined from $(words $(PNR_PARTS_$*)) parts and the glue"
 
 pnr-layout-%:
 	@echo "pnr: layout of $*, log in $(PNR)/$*/flow.log"
 	$(call LAYOUT,$*,$(PNR)/$*/synth/netlist.v,$(PNR)/$*/flow,,,$(PNR_BLOCKS_$*))
 
+# A renamed part or box is checked by the name that synthesis gave it
+pnr_routed = $(PNR)/$(1)/flow/results/asap7/$(1)/base/6_final.v
 pnr-equiv-%:
-	$(call EQUIV_BOXED,$*,$(or $(PNR_FLIST_$*),$(PNR_FLIST)),$(PNR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR)/$*/equiv,$(wildcard $(PNR)/$*/stages),$(PNR_BLOCKS_$*))
+	$(if $(PNR_MODULE_$*)$(PNR_BOX_PARTS_$*),@mkdir -p $(PNR)/$*/equiv)
+	$(if $(PNR_MODULE_$*)$(PNR_BOX_PARTS_$*),sed $(call pnr_names_back,$*,$(PNR)/$*/synth/boxes.sed) \
+	  $(call pnr_routed,$*) > $(PNR)/$*/equiv/routed.v)
+	$(call EQUIV_BOXED,$(call pnr_module,$*),$(or $(PNR_FLIST_$*),$(PNR_FLIST)),$(if $(PNR_MODULE_$*)$(PNR_BOX_PARTS_$*),$(PNR)/$*/equiv/routed.v,$(call pnr_routed,$*)),$(PNR)/$*/equiv,$(wildcard $(PNR)/$*/stages),$(call pnr_modules,$(PNR_BLOCKS_$*)))
 
 pnr-report-%:
 	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow \
@@ -286,8 +345,9 @@ gate-sim: $(GATE_NETLIST) $(BUILD)/gate/cells.f
 
 # Prove the parts of that netlist equal to their RTL: the top's glue with the
 # units as black boxes, and each unit alone (gate-equiv-txd_ctrl) with the
-# parts below it as black boxes. Each proof runs, and the target fails if any
-# of them fails.
+# parts below it as black boxes. A bank part is proved as the bank with its
+# own number (gate-equiv-txd_l2_bank_3). Each proof runs, and the target fails
+# if any of them fails.
 gate-equiv:
 	@$(MAKE) --no-print-directory -k gate-equiv-glue $(addprefix gate-equiv-,$(PNR_PARTS_txd_inline_top))
 
@@ -297,10 +357,11 @@ gate-equiv-glue: $(PNR)/glue/txd_inline_top/netlist.v
 	$(call EQUIV_BOXED,txd_inline_top,$(PNR_FLIST),$(GATE)/equiv/glue.v,$(GATE)/equiv/glue,,$(PNR_BOXES_txd_inline_top))
 
 gate-equiv-%: SYNTH_PARAMETERS = $(PNR_PARAMETERS_$*)
+gate-equiv-%: SYNTH_BOXES_BY_PARAMETERS = $(if $(PNR_BOX_PARTS_$*),1,0)
 gate-equiv-%: $(PNR)/parts/%/netlist.v
 	@mkdir -p $(GATE)/equiv
 	$(PNR_DROP_PARAMETERS) $< > $(GATE)/equiv/$*.v
-	$(call EQUIV_BOXED,$*,$(PNR_FLIST),$(GATE)/equiv/$*.v,$(GATE)/equiv/$*,$(wildcard $(PNR)/parts/$*.stages),$(PNR_BOXES_$*))
+	$(call EQUIV_BOXED,$(call pnr_module,$*),$(PNR_FLIST),$(GATE)/equiv/$*.v,$(GATE)/equiv/$*,$(wildcard $(PNR)/parts/$*.stages),$(PNR_BOXES_$*))
 
 # Model-check every protocol model
 MODELS := $(wildcard model/*.m)
