@@ -20,13 +20,14 @@ netlist=$3
 folder=$4
 shift 4
 libs=("$@")
+label="$top${EQCHECK_PARAMETERS:+ ($EQCHECK_PARAMETERS)}"
 
 mkdir -p "$folder/in"
 folder=$(realpath "$folder")
 rm -rf "$folder/in/ref.v" "$folder/in/ref.v.boxes" "$folder/in/stages" "$folder/report.json"
 
 # Write the reference from the RTL
-echo "eqcheck: $top: reference from $file_list"
+echo "eqcheck: $label: reference from $file_list"
 ref_options=()
 for lib in "${libs[@]}"; do
   ref_options+=(--lib "$lib")
@@ -75,22 +76,22 @@ $hints
 JOB
 
 # Prove; only exit 0 passes
-echo "eqcheck: $top: proving $netlist, log in $folder/eqcheck.log"
+echo "eqcheck: $label: proving $netlist, log in $folder/eqcheck.log"
 cd "$folder"
 rc=0
 eqcheck --config job.yaml > eqcheck.log 2>&1 || rc=$?
-grep -h "Verdict" eqcheck.log | sed "s/^.*Verdict: /eqcheck: $top: /" || true
+grep -h "Verdict" eqcheck.log | sed "s/^.*Verdict: /eqcheck: $label: /" || true
 
 # Report the time and memory of the run
 if [ -f report.json ]; then
   python3 -c "import json, sys; r = json.load(open('report.json')).get('resources'); \
 print('eqcheck: %s: %.0f s, %.0f s of CPU, %.2f GB at most' % (sys.argv[1], \
-r['wall_s'], r['cpu_s'], r['peak_rss_mb'] / 1024))" "$top" \
-    || echo "eqcheck: $top: no run time or memory in report.json"
+r['wall_s'], r['cpu_s'], r['peak_rss_mb'] / 1024))" "$label" \
+    || echo "eqcheck: $label: no run time or memory in report.json"
 fi
 if [ "$rc" -ne 0 ]; then
   tail -n 20 eqcheck.log
-  echo "eqcheck: $top: FAILED (exit $rc)"
+  echo "eqcheck: $label: FAILED (exit $rc)"
   exit 1
 fi
-echo "eqcheck: $top: equivalent"
+echo "eqcheck: $label: equivalent"
