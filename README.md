@@ -153,10 +153,10 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Line, branch and cover-point coverage of `rtl/` in Verilator, both tops and the unit testbenches | 98.9% of the lines (2,551 of 2,580), 98.0% of the branches (1,492 of 1,522) and all 9 cover points of the test plan, over the 68 runs of `dv/coverage/tests.list` in one call, all passed; 8,199 s of wall time and 13,358 s of CPU on 3 cores of a shared machine. The call ran on the tree before the lanes' ready queues became first-in first-out and the L2 selected a response room by comparing port numbers, so `txd_lane_queue.sv` and `txd_l2.sv` are measured as they were then; `make coverage-ci` covers the present lane queue | 90%, 90% and every cover point | 1 cluster and unit | `make coverage COVERAGE_J=3` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -34 ps by the layout estimate, on the tree before the border registers moved (see Known issues); 3.12 mm2 (2.21 mm2 of it in 15,852 macros), 6.48 M cells, 1.25 M flops (232,369 per cluster), 22 minutes of CPU, 15.3 GB | 2,500 ps clock | full size | `make synth-txd_inline_top` (`syn/results_txd_inline_top.txt` holds the release run) |
 | Synthesis of the whole lookaside top, slow corner | worst setup slack -26 ps by the layout estimate (see Known issues); 3.15 mm2 (2.24 mm2 of it in 16,208 macros), 6.54 M cells, 1.24 M flops, 48 minutes of CPU, 15.1 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_lookaside_top.txt`) |
-| Synthesis of the reduced build in parts, for layout | 1,272,990 cells, 305,952 flops, 2,160 macros, 0.41 mm2; 510 s of CPU in 12 runs, 1.42 GB at most, with the L2 as one part, as laid out below; built around its banks in 13 runs, as it now is, 1,272,526 cells with the same flops and macros | none | reduced | `make pnr-synth-txd_inline_top` |
+| Synthesis of the reduced build in parts, for layout | 1,272,990 cells, 305,952 flops, 2,160 macros, 0.41 mm2; 510 s of CPU in 12 runs, 1.42 GB at most, with the L2 as one part, on the tree laid out below; on the release 1.1.2 RTL, with the L2 around its banks and each bank built for its own bank number, 1,399,781 cells, 316,305 flops and 2,304 macros in 20 runs, 340 s of CPU, 2.7 GB at most | none | reduced | `make pnr-synth-txd_inline_top` |
 | Layout of the whole reduced block | placed with its clock tree, 1,557,541 instances, 42% utilization; global routing ends with congestion (see Known issues) | 2,500 ps at both corners | reduced | `make pnr` |
-| Gate-level tests on the joined netlist of the reduced block, from unknown initial values | `gate_smoke`, `gate_table_err` and `gate_version` pass on the netlist of the release 1.1.1 RTL, every control output known from the first edge after reset; 86, 237 and 787 s, two at a time. The netlist's eight L2 banks are all built as bank 0 (see Known issues), which these tests do not reach | pass | reduced | `make gate-sim` |
-| Equivalence of the reduced block's netlist with its RTL | on the release 1.1.1 RTL, the glue and 10 of the 12 parts proved (`txd_cluster`, `txd_fcm`, `txd_ingress`, `txd_ctrl`, `txd_opcoll`, `txd_match`, `txd_payload_buf`, `txd_l2_bank`, `txd_axi_master`, `txd_egress_inline`); `txd_xpipe` undecided and `txd_l2` not checked (see Known issues) | every part proved | reduced | `make gate-equiv` |
+| Gate-level tests on the joined netlist of the reduced block, from unknown initial values | `gate_smoke`, `gate_table_err` and `gate_version` pass on the netlist of the release 1.1.2 RTL, every control output known from the first edge after reset; 37, 265 and 574 s, two at a time | pass | reduced | `make gate-sim` |
+| Equivalence of the reduced block's netlist with its RTL | on the release 1.1.2 RTL, the glue and 18 of the 19 parts proved (`txd_l2`, the eight banks `txd_l2_bank_0` to `txd_l2_bank_7`, `txd_cluster`, `txd_fcm`, `txd_ingress`, `txd_ctrl`, `txd_opcoll`, `txd_match`, `txd_payload_buf`, `txd_axi_master`, `txd_egress_inline`); `txd_xpipe` undecided (see Known issues) | every part proved | reduced | `make gate-equiv` |
 | Layout of the reduced build, `txd_axi_master` alone | 43,304 cells, 51.5% utilization; setup slack +524.6 ps (slow) and +1,202.6 ps (fast), hold +53.7 and +25.4 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_axi_master` |
 | Layout of the reduced build, `txd_ctrl` alone | 109,952 cells, 50.0% utilization; setup slack +474.9 and +1,138.9 ps, hold +53.5 and +18.1 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.4 minutes, 1.6 GB, on the release 1.1.1 RTL | 2,500 ps at both corners | reduced | `make pnr-txd_ctrl` |
 | Layout of the reduced build, `txd_egress_inline` alone | 28,959 cells, 45.1% utilization; setup slack +1,220.8 and +1,426.4 ps, hold +44.4 and +9.4 ps, no DRC violation, routed netlist proved equivalent, 18.4 minutes | 2,500 ps at both corners | reduced | `make pnr-txd_egress_inline` |
@@ -166,7 +166,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Layout of the reduced build, `txd_fcm` alone | 105,846 cells, 48 macros, 45.9% utilization; setup slack +236.0 and +1,192.8 ps, hold +65.8 and +17.3 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.7 minutes, 1.7 GB, on the release 1.1.1 RTL | 2,500 ps at both corners | reduced | `make pnr-txd_fcm` |
 | Layout of the reduced build, `txd_match` alone | 190,582 cells, 412 macros, 43.0% utilization; setup slack +287.8 and +1,018.1 ps, hold +53.0 and +11.0 ps, no DRC violation, every net routed, routed netlist proved equivalent, 15.1 minutes on a loaded machine, 3.5 GB | 2,500 ps at both corners | reduced | `make pnr-txd_match` |
 | Layout of the reduced build, `txd_xpipe` alone, routed up to M7 | 459,446 cells, 768 macros, 44.0% utilization; setup slack +89.0 and +947.8 ps, hold +52.0 and +18.8 ps, no DRC violation, every net routed, routed netlist proved equivalent (626 s), 29.1 minutes, 7.1 GB | 2,500 ps at both corners | reduced | `make pnr-txd_xpipe` |
-| Layout of the reduced build, `txd_l2_bank` alone, as a block of the L2 (port width of 2 bits, routed up to M6) | 36,958 cells, 18 macros, 43.0% utilization; setup slack +695.6 and +1,368.2 ps, hold +38.4 and +13.9 ps, no DRC violation, every net routed, routed netlist proved equivalent, 7.9 minutes on a loaded machine, 0.7 GB | 2,500 ps at both corners | reduced | `make pnr-txd_l2_bank` |
+| Layout of the reduced build, `txd_l2_bank` alone, as a block of the L2 (port width of 2 bits, routed up to M6), built as bank 0 before each bank was built for its own bank number; `make pnr-txd_l2_bank_0` to `make pnr-txd_l2_bank_7` now lay out each bank and have not been run | 36,958 cells, 18 macros, 43.0% utilization; setup slack +695.6 and +1,368.2 ps, hold +38.4 and +13.9 ps, no DRC violation, every net routed, routed netlist proved equivalent, 7.9 minutes on a loaded machine, 0.7 GB | 2,500 ps at both corners | reduced | `make pnr-txd_l2_bank` |
 | Layout of the reduced lookaside build, `txd_dma` alone | 93,662 cells, 100 macros, 44.3% utilization; setup slack +93.3 and +869.9 ps, hold +57.5 and +12.1 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.8 minutes, 1.8 GB | 2,500 ps at both corners | reduced | `make pnr-txd_dma` |
 | Layout of the reduced lookaside build, `txd_egress_lookaside` alone | 13,334 cells, 16 macros, 46.3% utilization; setup slack +650.9 and +1,162.1 ps, hold +74.8 and +34.0 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.4 minutes, 0.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_egress_lookaside` |
 | Layout of the reduced lookaside build, `txd_page_free` alone | 6,106 cells, 28 macros, 42.7% utilization; setup slack +358.8 and +1,332.0 ps, hold +76.6 and +21.6 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.3 minutes, 0.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_page_free` |
@@ -193,7 +193,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.57 useful steps per cycle, 47.7% and 44.4% of the issue slots useful in the last run of `make ci`).
 - Neither top has been shown to meet the 2,500 ps clock in the layout estimate of `make synth`. The last synthesis of the inline top that finished, `make synth-txd_inline_top SYNTH_THREADS=4`, ran on the tree before the hot-row descriptor and served-flag registers moved into the transition pipeline. It missed by 34.1 ps on the hot-row arbiter's served flags into the pipeline (`lane_served_r` to `i_hot_served`), by 27.3 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`) and by 15.9 ps on the MSHR request register out of it (`req_r` to `o_l2_req`), and every wake path met. The lookaside top was last synthesized from the release RTL, before the wake register moved (-26 ps). Five runs of `make synth` on the present tree ended when the machine ran out of memory, so neither top has figures for it. Synthesis builds the pipeline apart and gives the side outside each border bit about what it first estimated for it, so a flop that drives a pipeline input straight misses when the final estimate finds it later. The descriptor copy and the S3 served flags therefore now sit inside the pipeline (see the step loop in the specification). `make synth-unit-txd_cluster SYNTH_THREADS=2` on the present tree, with the window prefetch merged, gives 254,438 flops and +49 ps inside the units, and the estimate of the border bits misses by 30.5 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`), by 7.1 ps on the class into the pipeline (`o_issue_cls` to `i_issue_cls`), by 3.4 and 2.6 ps on the prefetch's issue flags out of the collector (`issue_window_last_r` to `o_issue_window_end`, `issue_more_r` to `o_issue_more`) and by 2.3 ps on the hot-row valid flags (`hot_r` to `o_hot_valid`). The served-flag and descriptor paths meet there. Only this run of the cluster alone builds the collector apart, and its window responses arrive at 20% of the period by the constraints. Both tops build the collector in place and time those paths whole. With the table memory parity merged, the same target gives 259,647 flops, 1,824 macros and -1 ps inside the units (263 s of CPU, 2.7 GB), and the estimate of the border bits misses by 14.3 ps on the L1 parity report out of the pipeline (`o_par_l1_report`, formed from the S4 parity flags and registered outside the pipeline, in the cluster) and by 7.0 ps on the prefetch's window-end flag out of the collector (`issue_window_last_r` to `o_issue_window_end`). Registering the report inside the pipeline, with the cluster passing it on, would keep its cycle and remove that border path; it is not built. Neither top was synthesized with the parity, because `make synth` needs 15 GB and could not run beside the test runs. The per-unit border report of the results files times every border bit over the whole netlist before buffering, with ideal clocks, and overstates misses on nets of large fan-out. In the last inline run its worst bits were the write-back's ready into the pipeline (`i_wake_ready`, -591.9 ps to the MSHR state), the finish port between the context manager and the ingress (`i_finish`, -487.8 ps), the pick entry into the collectors (`i_pick_entry`, -465.2 ps), the wake operands out of them (`o_wake_state_bits`, -383.6 ps), the hot-row banks out of the pipeline (`o_hot_bank`, -98.2 ps) and the L2 responses into the match unit (`o_resp` to `i_l2_resp`, -74.3 and -65.8 ps). The layout estimate buffers these nets and found no miss on them beyond the three paths named above, so it is the figure to meet.
 - The cluster and the L2 are not laid out to the end. Each parent is synthesized around its blocks (103,673 cells for the cluster and 106,449 for the L2) and places them. With blocks routed up to M7, the parent's power grid stopped with PDN-0006, because the block's VDD straps on M6 lie under the obstruction that its abstract puts on all of M7. The blocks now leave M7 to their parent. The L2 then passed its power grid around banks laid out that way, with a setup slack of -271 ps after the clock tree, but its global route ended with congestion, about 897,000 tracks over capacity, because the 10 um gaps between the banks leave no room for the L2's own wiring. The banks need wider spacing, or pins only on the sides that face the L2's queues. The cluster was not laid out again after the change. `txd_opcoll` and `txd_xpipe` pass alone only as laid out up to M7, and have not been laid out again up to M6.
-- `make gate-equiv` does not pass on the release 1.1.1 RTL, and the gate-level netlist of the reduced block is not equal to its RTL. The L2 bank takes a `BANK` parameter since the table memory parity, which sets the bank number in its parity injection and error reports. The synthesis of the L2 part strips the parameters of its bank instances, so the equivalence check of `txd_l2` finds no bank of the name that its reference gives and stops (the same on the release 1.1 RTL), and the joined netlist builds all eight banks as bank 0. With the bank instances renamed by hand to the reference's names, outside the make targets, the L2 was proved in 116 s. The part's synthesis must keep one bank per `BANK` value and the check must name them as the reference does. `txd_xpipe` got no answer after 3,583 s on four threads and 6.8 GB, with one point undecided, bit 39 of `o_par_l1_report` (the top bit of the count of failing L1 parity reads, a population count over the 64 banks), and no difference found. Its RTL is the same as in release 1.1, on which the check also got no answer after 1,783 s on two threads. The three gate-level tests pass on the netlist.
+- `make gate-equiv` does not pass, because the check of `txd_xpipe` gets no answer. On the release 1.1.2 RTL it stopped after 1,783 s (3,097 s of CPU, 6.62 GB) with one point undecided, bit 39 of `o_par_l1_report` (the top bit of the count of failing L1 parity reads, a population count over the 64 banks), and no difference found. An earlier run on four threads got no answer after 3,583 s. Every other part and the glue are proved, each L2 bank against the reference of its own bank number.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
 - `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and `make pnr-whole` tries them (see Layout of the reduced build): that run was ended for lack of memory during timing repair after the clock tree. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
 - The protocol model of the MSHRs does not include a wake that is taken as a loser for want of room for its record. That path is in the lane queue proof and is run by the cluster tests `cluster_wake_credit` and `cluster_wake_credit_err` and the top-level `*_wake_credit*` tests.
