@@ -30,7 +30,9 @@ module tb_cluster;
     int             pages        [$];
     int unsigned    state_at     [$];
     int unsigned    class_at     [$];
+    int unsigned    next_at      [$];
     exp_rec_t       exp          [$];
+    int             committed;
     int             last_issue;
     int             fetches;
     int             fetch_offset;
@@ -76,6 +78,7 @@ module tb_cluster;
   string  hot_keys;
   string  case_dir;
   string  scenario;
+  int     batch_repeat;
 
   // Clock and reset
   logic   clk;
@@ -251,6 +254,57 @@ module tb_cluster;
   int              par_groups;
   thread_c         par_group_first;
   logic [L1_BANKS-1:0] par_bank_err_r;
+
+  // L1 parity model: MSHR lines, way lines and stored errors, from the MSHR ports
+  bit              mshr_pending   [L1_MSHRS];
+  longint          mshr_key       [L1_MSHRS];
+  int              mshr_way       [L1_MSHRS];
+  int              mshrs_pending;
+  longint          way_line       [int];
+  int              bad_word       [longint];
+  int              bad_injection  [longint];
+  bit              injection_read [int];
+  longint          drop_cycle     [longint];
+  par_report_t     exp_l1_report;
+  longint          par_fail_reads;
+  longint          par_converts;
+  longint          par_joins;
+  longint          par_lower_losses;
+  longint          par_drop_losses;
+  longint          par_busy_reads;
+  longint          par_busy_held;
+
+  // MSHR-busy parity rounds
+  typedef enum int {
+    ROUND_IDLE,
+    ROUND_FIRST,
+    ROUND_WAIT_BAD,
+    ROUND_AGAIN,
+    ROUND_SETTLE,
+    ROUND_LOAD,
+    ROUND_BUSY,
+    ROUND_HOLD
+  } round_phase_e;
+
+  round_phase_e    round_phase;
+  int              round_budget;
+  int              round_hold;
+  int              round_left;
+  int              round_slot;
+  int              round_group;
+  int              round_state;
+  byte unsigned    round_payload  [$];
+  longint          round_key;
+  int              round_word;
+  int              round_set;
+  bit              round_arm;
+  longint          round_since;
+  int              round_loads;
+  int              round_load_lane;
+  bit              round_lines    [longint];
+  int              rounds_done;
+  int              rounds_skipped;
+  bit              l2_freeze;
 
   // Table model
   int unsigned         state_bits [NUM_VSLOTS] [NUM_GROUPS];
@@ -486,6 +540,7 @@ module tb_cluster;
         e.last = 1;
         e.err  = 1;
         t.exp.push_back(e);
+        t.next_at.push_back(0);
         break;
       end
       // A hot-row step reads the row loaded at commit, never the line port
@@ -498,9 +553,11 @@ module tb_cluster;
         e.err = 1;
         e.fill_err = 1;
         t.exp.push_back(e);
+        t.next_at.push_back(0);
         break;
       end
       tr = trans_t'(word_at(addr));
+      t.next_at.push_back(tr.next_state);
       if ((int'(tr.next_state) >> state_bits[slot][group]) != 0) begin
         e.last = 1;
         e.err  = 1;
@@ -560,6 +617,7 @@ module tb_cluster;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     if (!$value$plusargs("class_err_pct=%d", class_err_pct)) class_err_pct = 0;
     if (!$value$plusargs("batch_repeat=%d", batch_repeat)) batch_repeat = 1;
+    if (!$value$plusargs("round_hold=%d", round_hold)) round_hold = 300;
     par_l1 = $test$plusargs("par_l1");
     if (!$value$plusargs("start_pct=%d", start_pct)) start_pct = 25;
     if (!$value$plusargs("hot_keys=%s", hot_keys)) hot_keys = "reset";
@@ -589,6 +647,12 @@ module tb_cluster;
     $display(
         "tb_cluster: scenario %s, %0d threads, lengths to %0d, threshold %0d, oldest bound %0d",
         scenario, thread_total, max_len, threshold, oldest);
+
+    // Take the thread count as a budget, so that the parity rounds stop only between rounds
+    if (scenario == "parbusy") begin
+      round_budget = thread_total;
+      thread_total = 32'h7FFF_FFFF;
+    end
   end
 
   // Reset the test state
@@ -833,7 +897,6 @@ module tb_cluster;
   // Creation driver
   int         batch_left;
   int         repeat_left;
-  int         batch_repeat;
   int         batch_slot;
   int         batch_group;
   int         batch_state;
@@ -921,6 +984,230 @@ module tb_cluster;
     return found;
   endfunction
 
+  // MSHR-busy parity rounds
+  // Three batches read one word of a fresh line, and every fill of the line stores that word
+  // with wrong parity. The second batch reads it in thin warps, so that failed reads convert
+  // and join. The third reads it while the L2 holds its answers and one-byte misses take every
+  // MSHR.
+  localparam int ROUND_TIMEOUT = 5000;
+
+  function automatic addr_t step_addr(input int slot, input int group, input int unsigned state,
+                                      input int unsigned cls);
+    return table_base(slot, group) | (addr_t'(state) << (row_shift[slot][group] + 2))
+        | (addr_t'(cls) << 2);
+  endfunction
+
+  // Choose a cold state and bytes whose walk has no error, whose first line is fresh and whose
+  // later lines stay out of the first line's L1 set
+  function automatic bit round_pick_line();
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      int           s;
+      int           g;
+      int unsigned  state;
+      int           len;
+      byte unsigned bytes[$];
+      bit           ok;
+      line_addr_t   first;
+      int           word;
+      int unsigned  start;
+      s = $urandom_range(1);
+      g = $urandom_range(USED_GROUPS - 1);
+      start = $urandom_range((1 << state_bits[s][g]) - 1);
+      if (is_hot_state(s, g, start)) continue;
+      len = $urandom_range(max_len, 1);
+      bytes.delete();
+      for (int i = 0; i < len; i++) bytes.push_back(8'($urandom));
+      state = start;
+      ok = 1;
+      for (int i = 0; i < len && ok; i++) begin
+        int unsigned cls;
+        addr_t       a;
+        line_addr_t  ln;
+        trans_t      tr;
+        cls = class_of(s, g, bytes[i]);
+        if ((cls >> row_shift[s][g]) != 0) begin
+          ok = 0;
+          break;
+        end
+        a  = step_addr(s, g, state, cls);
+        ln = a[ADDR_W-1:LINE_OFFSET_W];
+        if (i == 0) begin
+          first = ln;
+          word  = int'(a[LINE_OFFSET_W-1:2]);
+          if (l2_lines_seen.exists(line_key(1'(s), ln))) ok = 0;
+        end else if (!is_hot_state(s, g, state) && ln != first
+                     && l1_set_key(ln) == l1_set_key(first)) begin
+          ok = 0;
+        end
+        if (!is_hot_state(s, g, state) && line_error(1'(s), ln)) ok = 0;
+        tr = trans_t'(word_at(a));
+        if ((int'(tr.next_state) >> state_bits[s][g]) != 0) ok = 0;
+        state = tr.next_state;
+      end
+      if (!ok) continue;
+      round_slot    = s;
+      round_group   = g;
+      round_state   = int'(start);
+      round_payload = bytes;
+      round_key     = line_key(1'(s), first);
+      round_word    = word;
+      round_set     = l1_set_key(first);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Choose a one-byte step that misses on a fresh line outside the round line's L1 set
+  function automatic bit round_pick_load(output int slot, output int group, output int state,
+                                         output byte unsigned value);
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      int unsigned cls;
+      addr_t       a;
+      line_addr_t  ln;
+      longint      key;
+      trans_t      tr;
+      slot  = $urandom_range(1);
+      group = $urandom_range(USED_GROUPS - 1);
+      state = $urandom_range((1 << state_bits[slot][group]) - 1);
+      value = 8'($urandom);
+      if (is_hot_state(slot, group, state)) continue;
+      cls = class_of(slot, group, value);
+      if ((cls >> row_shift[slot][group]) != 0) continue;
+      a   = step_addr(slot, group, state, cls);
+      ln  = a[ADDR_W-1:LINE_OFFSET_W];
+      key = line_key(1'(slot), ln);
+      if (l2_lines_seen.exists(key) || round_lines.exists(key) || l1_set_key(ln) == round_set
+          || line_error(1'(slot), ln)) begin
+        continue;
+      end
+      tr = trans_t'(word_at(a));
+      if ((int'(tr.next_state) >> state_bits[slot][group]) != 0) continue;
+      round_lines[key] = 1;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Step the round and name the next thread to create, if any
+  task automatic round_next(output bit go, output int lane, output int slot, output int group,
+                            output int st, output int len, output byte unsigned payload[$]);
+    go = 0;
+    case (round_phase)
+      ROUND_IDLE: begin
+        if (finished < created || l2_freeze) return;
+        if (created >= round_budget) begin
+          thread_total = created;
+          return;
+        end
+        if (!round_pick_line()) begin
+          fail("no fresh line found for a parity round");
+          thread_total = created;
+          return;
+        end
+        round_lines.delete();
+        round_lines[round_key] = 1;
+        round_arm   = 1;
+        round_left  = NUM_LANES;
+        round_since = cycle;
+        round_phase = ROUND_FIRST;
+        $display("tb_cluster: %0d: round %0d on line %0h word %0d, L1 set %0d, %0d bytes", cycle,
+                 rounds_done + rounds_skipped, round_key, round_word, round_set,
+                 round_payload.size());
+      end
+      ROUND_WAIT_BAD: begin
+        if (!bad_word.exists(round_key)) begin
+          if (cycle - round_since > ROUND_TIMEOUT) begin
+            fail($sformatf("line %0h of the round never stored its word with wrong parity",
+                           round_key));
+            round_arm   = 0;
+            round_phase = ROUND_IDLE;
+            rounds_skipped++;
+          end
+          return;
+        end
+        round_left  = NUM_LANES;
+        round_phase = ROUND_AGAIN;
+      end
+      ROUND_SETTLE: begin
+        if (finished < created || par_pending) return;
+        round_arm = 0;
+        if (!bad_word.exists(round_key)) begin
+          $display("tb_cluster: %0d: line %0h left the L1 clean, round skipped", cycle, round_key);
+          round_phase = ROUND_IDLE;
+          rounds_skipped++;
+          return;
+        end
+        l2_freeze   = 1;
+        round_loads = 0;
+        round_since = cycle;
+        round_phase = ROUND_LOAD;
+        return;
+      end
+      ROUND_LOAD: begin
+        if (mshrs_pending == L1_MSHRS) begin
+          $display("tb_cluster: %0d: every MSHR busy after %0d one-byte threads", cycle,
+                   round_loads);
+          round_left  = NUM_LANES;
+          round_phase = ROUND_BUSY;
+        end else if (cycle - round_since > ROUND_TIMEOUT) begin
+          fail($sformatf("only %0d MSHRs busy after %0d one-byte threads", mshrs_pending,
+                         round_loads));
+          l2_freeze   = 0;
+          round_phase = ROUND_IDLE;
+          rounds_skipped++;
+          return;
+        end else if (round_loads < 3 * L1_MSHRS) begin
+          byte unsigned value;
+          for (int i = 0; i < NUM_LANES && !go; i++) begin
+            lane = (round_load_lane + i) % NUM_LANES;
+            go = credits[lane] > 0;
+          end
+          if (!go || free_pages.size() == 0) begin
+            go = 0;
+            return;
+          end
+          go = round_pick_load(slot, group, st, value);
+          if (!go) return;
+          round_load_lane = (lane + 1) % NUM_LANES;
+          round_loads++;
+          len = 1;
+          payload.delete();
+          payload.push_back(value);
+          return;
+        end else begin
+          return;
+        end
+      end
+      ROUND_HOLD: begin
+        if (cycle - round_since < round_hold) return;
+        l2_freeze = 0;
+        rounds_done++;
+        round_phase = ROUND_IDLE;
+        return;
+      end
+      default: ;
+    endcase
+
+    // Create the batch's readers, one per lane in lane order
+    lane = NUM_LANES - round_left;
+    if (credits[lane] == 0 || free_pages.size() == 0) return;
+    go      = 1;
+    slot    = round_slot;
+    group   = round_group;
+    st      = round_state;
+    len     = round_payload.size();
+    payload = round_payload;
+    round_left--;
+    if (round_left == 0) begin
+      round_since = cycle;
+      case (round_phase)
+        ROUND_FIRST: round_phase = ROUND_WAIT_BAD;
+        ROUND_AGAIN: round_phase = ROUND_SETTLE;
+        default:     round_phase = ROUND_HOLD;
+      endcase
+    end
+  endtask
+
   task automatic next_create();
     thread_c t;
     int lane;
@@ -983,6 +1270,10 @@ module tb_cluster;
       group = batch_group;
       st = batch_state;
       len = batch_len;
+    end else if (scenario == "parbusy") begin
+      bit go;
+      round_next(go, lane, slot, group, st, len, payload);
+      if (!go) return;
     end else begin
       lane = -1;
       for (int i = 0; i < NUM_LANES; i++) begin
@@ -1304,7 +1595,7 @@ module tb_cluster;
   // L2 model with per-bank input queues, credits, random latency and order
   // A request waits in its bank's queue for a few cycles before the bank takes it
   // and returns its credit. In the busy-bank mode one bank takes nothing for a
-  // stretch of cycles.
+  // stretch of cycles, and while frozen for a parity round no answer leaves.
   l2_item_t l2_pending    [       $];
   l2_item_t l2_in_queue   [L2_BANKS] [$];
   int       l2_credits    [L2_BANKS];
@@ -1368,8 +1659,9 @@ module tb_cluster;
         pick = -1;
         seen = 0;
         foreach (l2_pending[i]) begin
-          if (l2_pending[i].due <= cycle && !(l2_hold && l2_pending[i].req.line == l2_hold_line
-              && l2_pending[i].req.slot == l2_hold_slot)) begin
+          if (l2_pending[i].due <= cycle && !l2_freeze
+              && !(l2_hold && l2_pending[i].req.line == l2_hold_line
+                   && l2_pending[i].req.slot == l2_hold_slot)) begin
             seen++;
             if ($urandom_range(seen - 1) == 0) pick = i;
           end
@@ -2389,6 +2681,24 @@ module tb_cluster;
         end
         par_group_first = null;
       end
+
+      // Arm on every allocation of the round's line, for the word the round reads
+      if (round_arm && !par_pending && !par_inject.armed && dut.u_xpipe.u_mshr.i_alloc_valid
+          && line_key(dut.u_xpipe.u_mshr.i_alloc_slot, dut.u_xpipe.u_mshr.i_alloc_line)
+             == round_key) begin
+        int index;
+        index = (int'(dut.u_xpipe.u_mshr.i_alloc_bank) << 8)
+            | (int'(dut.u_xpipe.u_mshr.i_alloc_line[2:0]) << 5)
+            | (int'(dut.u_xpipe.u_mshr.i_alloc_way) << 4) | round_word;
+        par_index_group[index] = par_arms;
+        par_inject.armed <= 1'b1;
+        par_inject.word.kind <= PAR_L1_DATA;
+        par_inject.word.unit <= '0;
+        par_inject.word.lane <= '0;
+        par_inject.word.index <= PAR_INDEX_W'(index);
+        par_pending = 1;
+        par_arms++;
+      end
       if (par_injected) begin
         par_pulses++;
         if (!par_inject.armed) fail("injection pulse while not armed");
@@ -2430,7 +2740,290 @@ module tb_cluster;
       if ((par_bank_err_r & dut.u_xpipe.s4_bank_par_err) != '0) par_repeat++;
       par_bank_err_r <= dut.u_xpipe.s4_bank_par_err;
     end
+
+    // Check the L1 parity model and the taken steps
+    // They run inside this process because the random numbers that each process draws
+    // depend on how many processes the testbench has, so a new one changes every test's traffic.
+    check_l1_parity();
+    check_commits();
   end
+
+  // L1 parity model
+  // The lines of the MSHRs and the L1 ways follow the allocation and fill ports. A failed read
+  // joins the MSHR of its line, else loses after a drop in the cycle before, else waits for an
+  // MSHR when none is free, else loses to a lower bank's conversion, else converts.
+  typedef enum int {
+    FAIL_JOIN,
+    FAIL_DROPPED,
+    FAIL_CONVERT
+  } fail_kind_e;
+
+  function automatic int way_index(input int bank, input int set, input int way);
+    return (bank << 4) | (set << 1) | way;
+  endfunction
+
+  function automatic string outcome_name(input step_outcome_e outcome, input bit held);
+    if (outcome == STEP_LOST && held) return "lost and held";
+    return outcome.name();
+  endfunction
+
+  task automatic check_l1_parity();
+    if (!rst_n) begin
+      foreach (mshr_pending[m]) mshr_pending[m] = 0;
+      mshrs_pending = 0;
+      way_line.delete();
+      bad_word.delete();
+      bad_injection.delete();
+      drop_cycle.delete();
+      exp_l1_report = '0;
+    end else begin
+      automatic bit mshr_free = dut.u_xpipe.mshr_free;
+      automatic bit alloc = dut.u_xpipe.u_mshr.i_alloc_valid;
+      automatic int alloc_id = int'(dut.u_xpipe.u_mshr.o_free_id);
+      automatic longint alloc_key = line_key(dut.u_xpipe.u_mshr.i_alloc_slot,
+                                             dut.u_xpipe.u_mshr.i_alloc_line);
+      automatic int lowest_convert = L1_BANKS;
+      automatic par_report_t expect_next = '0;
+      bit         read     [NUM_LANES];
+      longint     read_key [NUM_LANES];
+      int         read_word[NUM_LANES];
+      int         read_bank[NUM_LANES];
+      int         read_set [NUM_LANES];
+      bit         failed   [NUM_LANES];
+      fail_kind_e kind     [NUM_LANES];
+      int         join_id  [NUM_LANES];
+      bit         bank_done[int];
+
+      bank_done.delete();
+
+      // Check the report of the cycle before
+      if (par_l1_report != exp_l1_report) begin
+        fail($sformatf("L1 parity report %p, the model expects %p", par_l1_report, exp_l1_report));
+      end
+      if (mshrs_pending == L1_MSHRS && mshr_free) begin
+        fail("an MSHR is free while every MSHR holds a line that has not filled");
+      end
+
+      // Find the word each lane read from the L1
+      for (int l = 0; l < NUM_LANES; l++) begin
+        thread_c t;
+        int k;
+        addr_t a;
+        line_addr_t ln;
+        read[l] = 0;
+        failed[l] = 0;
+        if (!dut.u_xpipe.s4_valid_r[l] || dut.u_xpipe.s4_hot_r[l] || dut.u_xpipe.s4_class_err_r[l]
+            || dut.u_xpipe.s4_cls_hold_r[l]) begin
+          continue;
+        end
+        t = by_entry[l][int'(dut.u_xpipe.s4_entry_r[l])];
+        if (t == null || t.last_issue < 0 || t.last_issue >= t.state_at.size()) continue;
+        k = t.last_issue;
+        a = t.rec.table_base | (addr_t'(t.state_at[k]) << (t.rec.row_shift + 2))
+            | (addr_t'(t.class_at[k]) << 2);
+        ln = a[ADDR_W-1:LINE_OFFSET_W];
+        read[l] = 1;
+        read_key[l] = line_key(t.rec.svec.slot, ln);
+        read_word[l] = int'(a[LINE_OFFSET_W-1:2]);
+        read_bank[l] = int'(line_hash(ln));
+        read_set[l] = int'(ln[2:0]);
+        if (dut.u_xpipe.s4_outcome[l] == STEP_HIT && bad_word.exists(read_key[l])
+            && bad_word[read_key[l]] == read_word[l]) begin
+          fail($sformatf("lane %0d took word %0d of line %0h, stored with wrong parity", l,
+                         read_word[l], read_key[l]));
+        end
+      end
+
+      // Classify the reads that failed their parity check
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (!dut.u_xpipe.s4_l1_par_err[l]) continue;
+        if (!read[l]) begin
+          fail($sformatf("lane %0d failed a parity check on a step that reads no L1 word", l));
+          continue;
+        end
+        if (!bad_word.exists(read_key[l]) || bad_word[read_key[l]] != read_word[l]) begin
+          fail($sformatf("lane %0d failed a parity check on word %0d of line %0h, stored right", l,
+                         read_word[l], read_key[l]));
+          continue;
+        end
+        failed[l] = 1;
+        kind[l] = FAIL_CONVERT;
+        for (int m = 0; m < L1_MSHRS; m++) begin
+          if (mshr_pending[m] && mshr_key[m] == read_key[l]) begin
+            kind[l] = FAIL_JOIN;
+            join_id[l] = m;
+          end
+        end
+        if (kind[l] == FAIL_CONVERT && drop_cycle.exists(read_key[l])
+            && drop_cycle[read_key[l]] == cycle - 1) begin
+          kind[l] = FAIL_DROPPED;
+        end
+        if (kind[l] == FAIL_CONVERT && read_bank[l] < lowest_convert) lowest_convert = read_bank[l];
+      end
+
+      // Check each failed read's outcome and build the report it gives
+      for (int l = 0; l < NUM_LANES; l++) begin
+        step_outcome_e outcome;
+        step_outcome_e want;
+        bit held;
+        bit want_held;
+        int want_id;
+        int way;
+        string rule;
+        if (!failed[l]) continue;
+        outcome = dut.u_xpipe.s4_outcome[l];
+        held = dut.u_xpipe.s4_held[l];
+        want = STEP_LOST;
+        want_held = 0;
+        want_id = -1;
+        case (kind[l])
+          FAIL_JOIN: begin
+            want = STEP_PARKED;
+            want_id = join_id[l];
+            rule = "join the conversion in flight";
+          end
+          FAIL_DROPPED: rule = "lose, its way dropped a cycle before";
+          default: begin
+            if (!mshr_free) begin
+              want_held = 1;
+              rule = "lose and wait, every MSHR busy";
+            end else if (read_bank[l] != lowest_convert) begin
+              rule = "lose to the conversion of a lower bank";
+            end else begin
+              want = STEP_PARKED;
+              want_id = alloc_id;
+              rule = "convert";
+              if (!alloc || alloc_key != read_key[l]) begin
+                fail($sformatf("lane %0d: the failed read of line %0h took no MSHR", l,
+                               read_key[l]));
+              end
+            end
+          end
+        endcase
+        if (outcome != want || held != want_held
+            || (want == STEP_PARKED && int'(dut.u_xpipe.s4_park_id[l]) != want_id)) begin
+          fail($sformatf(
+               "lane %0d: failed read of line %0h is %s on MSHR %0d, it should %s (%s, MSHR %0d)",
+               l, read_key[l], outcome_name(outcome, held), dut.u_xpipe.s4_park_id[l], rule,
+               outcome_name(want, want_held), want_id));
+        end
+
+        // Count each bank read once
+        if (bank_done.exists(read_bank[l])) continue;
+        bank_done[read_bank[l]] = 1;
+        par_fail_reads++;
+        if (bad_injection.exists(read_key[l])) injection_read[bad_injection[read_key[l]]] = 1;
+        if (!mshr_free) par_busy_reads++;
+        case (kind[l])
+          FAIL_JOIN: par_joins++;
+          FAIL_DROPPED: par_drop_losses++;
+          default: begin
+            if (want_held) par_busy_held++;
+            else if (want == STEP_PARKED) par_converts++;
+            else par_lower_losses++;
+          end
+        endcase
+        way = -1;
+        for (int w = 0; w < L1_WAYS; w++) begin
+          automatic int index = way_index(read_bank[l], read_set[l], w);
+          if (way_line.exists(index) && way_line[index] == read_key[l]) way = w;
+        end
+        if (way < 0) fail($sformatf("line %0h failed a read while in no L1 way", read_key[l]));
+        expect_next.corrected++;
+        if (!expect_next.first_valid) begin
+          expect_next.first_valid = 1'b1;
+          expect_next.first.kind = PAR_L1_DATA;
+          expect_next.first.lane = PAR_LANE_W'(l);
+          expect_next.first.index = PAR_INDEX_W'((way_index(read_bank[l], read_set[l], way) << 4)
+                                                 | read_word[l]);
+        end
+        // A lost read leaves its way invalid, and the RAM keeps the word
+        if (want == STEP_LOST) drop_cycle[read_key[l]] = cycle;
+      end
+      exp_l1_report = expect_next;
+
+      // Fill: the way holds its line, with the armed word stored wrong when the cluster pulses
+      if (dut.u_xpipe.u_mshr.o_fill_valid) begin
+        automatic int index = way_index(int'(dut.u_xpipe.u_mshr.o_fill_bank),
+                                        int'(dut.u_xpipe.u_mshr.o_fill_set),
+                                        int'(dut.u_xpipe.u_mshr.o_fill_way));
+        automatic int m = -1;
+        automatic bit armed_here = par_inject.armed && par_inject.word.kind == PAR_L1_DATA
+            && int'(par_inject.word.index >> WORD_SEL_W) == index;
+        for (int i = 0; i < L1_MSHRS; i++) if (mshr_pending[i] && mshr_way[i] == index) m = i;
+        if (m < 0) begin
+          fail($sformatf("fill of L1 way %0h, which no MSHR holds", index));
+        end else begin
+          automatic longint key = mshr_key[m];
+          mshr_pending[m] = 0;
+          mshrs_pending--;
+          bad_word.delete(key);
+          bad_injection.delete(key);
+          if (dut.u_xpipe.o_l1_injected) begin
+            if (!armed_here) fail($sformatf("wrong parity stored in L1 way %0h, never armed", index));
+            bad_word[key] = int'(par_inject.word.index[WORD_SEL_W-1:0]);
+            bad_injection[key] = par_pulses;
+          end else if (armed_here && !dut.u_xpipe.u_mshr.o_fill_err) begin
+            fail($sformatf("fill of L1 way %0h stored no error while armed for it", index));
+          end
+          if (dut.u_xpipe.u_mshr.o_fill_err) way_line.delete(index);
+        end
+      end else if (dut.u_xpipe.o_l1_injected) begin
+        fail("wrong L1 parity stored without a fill");
+      end
+
+      // Allocation: the victim way now holds the new line
+      if (alloc) begin
+        automatic int index = way_index(int'(dut.u_xpipe.u_mshr.i_alloc_bank),
+                                        int'(dut.u_xpipe.u_mshr.i_alloc_line[2:0]),
+                                        int'(dut.u_xpipe.u_mshr.i_alloc_way));
+        if (mshr_pending[alloc_id]) fail($sformatf("MSHR %0d allocated before its fill", alloc_id));
+        if (way_line.exists(index) && way_line[index] != alloc_key) begin
+          bad_word.delete(way_line[index]);
+          bad_injection.delete(way_line[index]);
+        end
+        for (int w = 0; w < L1_WAYS; w++) begin
+          automatic int other = (index & ~1) | w;
+          if (other != index && way_line.exists(other) && way_line[other] == alloc_key) begin
+            way_line.delete(other);
+          end
+        end
+        way_line[index] = alloc_key;
+        mshr_pending[alloc_id] = 1;
+        mshr_key[alloc_id] = alloc_key;
+        mshr_way[alloc_id] = index;
+        mshrs_pending++;
+      end
+    end
+  endtask
+
+  // Commit monitor: each step is taken once, in byte order, with the model's next state
+  task automatic check_commit(input int lane, input int entry, input svec_t wsvec);
+    thread_c t;
+    int k;
+    t = by_entry[lane][entry];
+    if (t == null) begin
+      fail($sformatf("lane %0d took a step of unknown entry %0d", lane, entry));
+      return;
+    end
+    k = t.committed;
+    if (k >= t.next_at.size() || int'(wsvec.offset) != k + 1) begin
+      fail($sformatf("thread %0d took the step to offset %0d, expected %0d", t.id, wsvec.offset,
+                     k + 1));
+    end else if (!wsvec.err && wsvec.state != state_t'(t.next_at[k])) begin
+      fail($sformatf("thread %0d took the step at offset %0d to state %0h, expected %0h", t.id, k,
+                     wsvec.state, t.next_at[k]));
+    end
+    t.committed = k + 1;
+  endtask
+
+  task automatic check_commits();
+    if (!rst_n) return;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (dut.s5_we[l]) check_commit(l, int'(dut.result[l].entry), dut.s5_wsvec[l]);
+      if (dut.wake_fire[l]) check_commit(l, int'(dut.wake[l].entry), dut.wake_wsvec[l]);
+    end
+  endtask
 
 
   // Hot-row and class words: planned before the commit of slot 0, so that the
@@ -2654,6 +3247,26 @@ module tb_cluster;
       if (reload_queue.size() > 0) fail("reloads left unwritten at the end");
       expect_cover("par_table", par_table_reports);
       expect_cover("par_reload", par_reloads);
+    end
+    if (par_fail_reads > 0) begin
+      $display(
+          "tb_cluster: %0d failed L1 reads: %0d converted, %0d joined, %0d lost to a lower bank, %0d lost after a drop, %0d held",
+          par_fail_reads, par_converts, par_joins, par_lower_losses, par_drop_losses,
+          par_busy_held);
+      $display("tb_cluster: %0d failed L1 reads found every MSHR busy", par_busy_reads);
+    end
+    if (scenario == "parbusy") begin
+      $display(
+          "tb_cluster: MSHR-busy parity: %0d rounds, %0d skipped, %0d injections armed, %0d stored, %0d read back",
+          rounds_done, rounds_skipped, par_arms, par_pulses, injection_read.num());
+      if (par_pulses != par_arms) begin
+        fail($sformatf("%0d injections armed, %0d stored", par_arms, par_pulses));
+      end
+      if (rounds_done == 0 || par_pulses == 0) fail("no parity round was completed");
+      if (par_busy_reads == 0) fail("no failed L1 read found every MSHR busy");
+      if (par_busy_held == 0) fail("no failed L1 read was held for an MSHR");
+      expect_cover("par_join", par_joins);
+      expect_cover("par_convert", par_converts);
     end
     if (!par_l1) return;
     $display("tb_cluster: L1 parity: %0d groups, %0d armed, %0d injected, %0d reports", par_groups,
