@@ -922,7 +922,7 @@ The table memory parity came after the first draw and has a draw of its own. ``p
 * ``equivalent: formal/mutant_mNN.eqy`` names an eqy proof that the fault cannot change the unit's ports. The row counts as equivalent only when eqy proves the design and the mutant equal within 30 minutes. A failed, undecided or timed-out proof fails the row.
 * ``waived: REASON`` accepts a surviving fault for the reason given. At most two rows may be waived, and ``run.py`` refuses a table with more.
 
-``make mutants-ci`` runs the rows of the units named on the table's ``# ci:`` line and the rows named on its ``# ci rows:`` line, and ``make ci`` runs it after the tests. A unit is named there once each of its rows is killed, proved equivalent or waived, and until then its killed rows are named one by one. All 11 units of the first draw are named, and so are the killed parity rows M47, M50, M51 and M52.
+``make mutants-ci`` runs the rows of the units named on the table's ``# ci:`` line and the rows named on its ``# ci rows:`` line, and ``make ci`` runs it after the tests. A unit is named there once each of its rows is killed, proved equivalent or waived, and until then its killed rows are named one by one. All 11 units of the first draw are named, and so is the unit of the six parity rows, M47 to M52, which are all killed.
 
 .. list-table::
    :header-rows: 1
@@ -932,7 +932,7 @@ The table memory parity came after the first draw and has a draw of its own. ``p
      - Rows
      - Which
    * - Killed
-     - 33
+     - 34
      - Every row not listed below
    * - Equivalent
      - 6
@@ -940,9 +940,6 @@ The table memory parity came after the first draw and has a draw of its own. ``p
    * - Waived
      - 1
      - M05 (intake priority that the specification leaves open)
-   * - Surviving
-     - 1
-     - M49 (a parity row, see below)
 
 M33 makes the version manager take the L2 sweep as done in every cycle of it, so a retiring slot reads FREE and raises retire in the cycle after its sweep starts, about 2,000 cycles before its L2 lines are invalidated. The done pulse of that sweep then arrives with no sweep running. The row was waived while the sweep ended in the cycle after it started, before the valid bits moved into the tag RAMs. ``make mutants ROWS=M33 J=1`` killed it with ``top_retire`` (39 seconds). Each of the three retirements came 16 or 17 cycles after commit_done against at least 1,008, and the design's assertion failed at each of the stray done pulses. Without the fault every retirement came 2,054 to 2,061 cycles after commit_done. ``make mutants-ci ROWS=M33 J=1`` selects the row with the control unit's rows and killed it in the same way.
 
@@ -972,8 +969,8 @@ M33 makes the version manager take the L2 sweep as done in every cycle of it, so
    * - M49
      - ``rtl/cluster/txd_l1_bank.sv:284``
      - invert-condition
-     - ``cluster_l1_parity``
-     - Survived
+     - ``cluster_l1_parity_busy``
+     - Killed, a failed read with every MSHR busy parked on another line's MSHR, and a failed read that should join a conversion lost
    * - M50
      - ``rtl/l2/txd_l2_bank.sv:566``
      - drop-term
@@ -992,7 +989,7 @@ M33 makes the version manager take the L2 sweep as done in every cycle of it, so
 
 M48 and M49 were first run against top tests, and survived them (M48 ``top_par_class``, ``top_par_flight`` and ``top_par_regs``, M49 ``top_par_l1``, ``top_par_flight`` and ``top_par_regs``), because the cluster testbench did not elaborate at the time. M48 keeps a lane's class reload request up after it is taken, so the cluster sends the same reload again until the entry is written. The class entries still end up correct. ``tb_cluster`` now fails a class reload request for an entry whose reload is still pending, and ``make mutants ROWS=M48 J=1`` killed M48 with ``cluster_table_parity`` (510 seconds), so M48 runs in ``make mutants-ci``.
 
-M49 changes what happens when an L1 parity error cannot convert the line. A step whose error finds every MSHR busy is parked on the MSHR of the line's last fill instead of returning as a loser, and a step that should join a conversion already in progress returns as a loser instead. No test injects an L1 parity error while every MSHR is busy. Two trial variants of ``cluster_l1_parity``, one with the MSHR-full load of ``cluster_mshr_full`` and one with L2 latencies of 100 to 200 cycles, failed without the fault (no injection was made, or an injected word was never read back), so neither became a test.
+M49 changes what happens when an L1 parity error cannot convert the line. A step whose error finds every MSHR busy is parked on the MSHR of the line's last fill instead of returning as a loser, and a step that should join a conversion already in progress returns as a loser instead. ``make mutants ROWS=M49 J=1`` killed it with ``cluster_l1_parity_busy`` (30 s). Each of that test's seven rounds stores an injected word into a line that the L2 has not been asked for, reads it in thin warps so that failed reads convert and join, and then reads it again while the L2 model holds its answers and one-byte misses hold every MSHR. In its run 22 injections were stored and read back, and of 40 failed L1 reads 15 converted, 11 joined, 7 lost after a dropped conversion and 7 were held with every MSHR busy. The cluster testbench checks each failed read of every test against a model of the stored parity and against the order of the specification's rules (join, lose after a drop, hold when no MSHR is free, lose to a lower bank's conversion, convert), and the cycle's L1 parity report against the model, so ``cluster_l1_parity`` now kills M49 too, through its joins. The parity unit is named on the ``# ci:`` line, so M49 runs in ``make mutants-ci``.
 
 The ingress and payload buffer rows are caught by the unit tests of ``dv/unit/ingress``: M21 by ``ingress_same_set``, M22 by ``ingress_basic`` and M24 by ``pb_row_ends``. In M24 a window that ends exactly at a row end also claims the next row's bank, so it waits for, or blocks, a requester of that bank. The testbench catches it because a window may be refused only for a bank that it needs.
 
