@@ -36,7 +36,7 @@ Liveness in rumur means that from every reached state a state with the given pro
 Results
 ~~~~~~~
 
-The figures below come from one ``make model`` run with rumur 2025.02.02 on the shared development machine, which was loaded by other jobs at the time (a load average near 30 on eight cores). The time is the checker's own report and grows with the load. The whole run, with translation and compilation, took 6 minutes 22 seconds. The cycle model of the L1 finished in 296 seconds, close to the five-minute limit, where it had taken 121 seconds on a less loaded machine.
+The figures below come from one ``make model`` run with rumur 2025.02.02 on the shared development machine, with a load average near 2.5 on eight cores at its start. The time is the checker's own report and grows with the load. The whole run, with translation and compilation, took 3 minutes 34 seconds. The cycle model of the L1 spends about 115 of its 158 seconds in the final liveness check, which sweeps the stored states until no more of them can be proved. The same model took 169 seconds in a run at a load average near 12. Before the lost wake was added it reached 536,238 states in 114 seconds, and in 296 seconds at a load average near 30, so expect it to reach the five-minute limit on a machine that busy.
 
 .. list-table::
    :header-rows: 1
@@ -51,7 +51,7 @@ The figures below come from one ``make model`` run with rumur 2025.02.02 on the 
      - 71 bits
      - 11,392
      - 118,040
-     - 5 s
+     - 1 s
      - no error
    * - ``txd_ctx_msg.m``
      - 45 bits
@@ -61,23 +61,25 @@ The figures below come from one ``make model`` run with rumur 2025.02.02 on the 
      - no error
    * - ``txd_l1_cycle.m``
      - 204 bits
-     - 536,238
-     - 1,341,336
-     - 296 s
+     - 925,149
+     - 2,190,285
+     - 158 s
      - no error, every cover point reached
    * - ``txd_miss_msg.m``
-     - 140 bits
-     - 126,408
-     - 642,020
-     - 19 s
-     - no error
+     - 148 bits
+     - 830,440
+     - 4,836,148
+     - 39 s
+     - no error, every cover point reached
 
-The context message model had 412 states and 1,084 rules fired before the flow end moved to the segment start and the write retry after a flow end was added. The miss model has not changed since the run that reported 131,816 states and 711,980 rules fired. That count does not repeat here, with two threads or with one, and the cause has not been found.
+The context message model had 412 states and 1,084 rules fired before the flow end moved to the segment start and the write retry after a flow end was added. The miss model had 126,408 states and 642,020 rules fired before the lost wake was added. An earlier run of that model had reported 131,816 states and 711,980 rules fired, a count that did not repeat with two threads or with one, and the cause was not found.
 
 Miss, fill and wake messages
 ----------------------------
 
 ``txd_miss_msg.m`` has two clusters of two lanes, one line in two version slots, one L1 MSHR per cluster, and one step per thread in each round. The threads of a round are spread over both slots. Each channel (L1 to L2, L2 to L1, L2 to DRAM, DRAM to L2) holds at most one message per cluster, line and slot, and channels deliver in any order, which covers DRAM reads that return out of order. The L1 and the L2 can evict a valid line at any time, and DRAM answers each read good or failed.
+
+Any wake, with good data or with the error, can be lost because its thread found no room for its match record. The waiter bit is cleared as for a wake, and the MSHR frees once its last waiter is gone. The thread is idle again with its step not taken, and it issues the step again on its slot. The step can then hit, join an MSHR that a later miss has allocated, or miss and allocate an MSHR, which reads the line again.
 
 The model checks the following:
 
@@ -86,7 +88,12 @@ The model checks the following:
 * An unfilled L1 MSHR always has its line on the way, and so does a busy L2 MSHR.
 * No second request or response is sent for one MSHR, and no response arrives without one.
 * A step never completes with the data of the other slot.
+* A step completes at most once in its round. A second completion takes the thread's step count out of its range, which the checker reports as an error.
 * Every round of steps finishes (liveness).
+
+Cover points show that a step issued again after a lost wake hits, joins and allocates, and that a wake with the error is lost. A flag per thread marks such a step for these cover points. The flag takes no part in the checks, but it keeps states apart that would otherwise be equal, so the model reaches about six times as many states as without it (132,632).
+
+Three faults planted on copies of the model were each caught by an invariant: a lost wake that keeps its waiter bit, one that leaves its thread parked, and one that frees the MSHR and drops the other lane's waiter with it.
 
 The writer of the model had to decide these rules, and the specification must state them:
 
@@ -95,7 +102,7 @@ The writer of the model had to decide these rules, and the specification must st
 * An MSHR frees only after its last waiter has been woken.
 * An error fill is not cached, and every waiter completes its step with the error.
 
-The model leaves out pipeline timing, bank conflicts, more than one line, the match unit and commit ports of the L2, and the AXI read-tag pool. A miss that finds no free MSHR waits until one frees rather than losing and issuing again. A miss that arrives after its line's fill, while the MSHR still wakes its waiters, joins that MSHR here, whereas the RTL requests the line again (see the rules taken from the RTL below).
+The model leaves out pipeline timing, bank conflicts, more than one line, the match unit and commit ports of the L2, and the AXI read-tag pool. A miss that finds no free MSHR waits until one frees rather than losing and issuing again. A miss that arrives after its line's fill, while the MSHR still wakes its waiters and the line is not valid (after an error fill or an eviction), also waits here until the MSHR frees, whereas the RTL requests the line again (see the rules taken from the RTL below). A step issued again after a lost wake waits in the same way. The record pool, the shared credits and the lanes' record queues appear only as the free choice to lose a wake.
 
 Context fetch and write-back
 ----------------------------
@@ -157,7 +164,7 @@ The model leaves out a second way, because two ways with three flows run past th
 L1 pipeline, cycle by cycle
 ---------------------------
 
-``txd_l1_cycle.m`` fires one rule per clock edge and moves every stage at once. Every register loads from the values it had before the edge, as in the RTL. The rule also makes the choices that the rest of the chip makes: which ready thread each lane issues and on which line, whether the L2 offers a response this cycle and whether it failed, and whether the front takes a wake.
+``txd_l1_cycle.m`` fires one rule per clock edge and moves every stage at once. Every register loads from the values it had before the edge, as in the RTL. The rule also makes the choices that the rest of the chip makes: which ready thread each lane issues and on which line, whether the L2 offers a response this cycle and whether it failed, and whether the wakes of the cycle are lost.
 
 Sizes
 ~~~~~
@@ -197,7 +204,7 @@ Registers and tables
    * - S4
      - Result per lane (hit, lost or parked, with the word)
    * - S5
-     - Write-back in the front, which completes, retries or parks the thread
+     - Write-back in the front, which completes, retries or parks the thread, and takes the lane's wake, which completes the step or is lost
    * - MSHRs
      - State (free, pending, waking), line, slot, way, request pending; one waiter record per lane and thread entry
    * - Fill and wake
@@ -217,9 +224,13 @@ The model checks these invariants and assertions:
 * A valid way holds its own line's data, and every hit and every wake without the error returns the data of the thread's line and slot.
 * Every round of steps finishes (liveness), so no parked thread is left without its wake.
 
-Cover points count how often the windows that the RTL must get right are reached: two lanes sharing a word, a miss lost to two pending ways or to busy MSHRs, a request meeting the fill of its line in S3, an error fill, a waiter held back by the front, a second thread of one lane parking on the same MSHR, and a request in S2 or S3 for the line whose MSHR frees in that cycle. Each was reached at least 2,000 times in the run above.
+A lost wake leaves the thread's line and slot in place, so the step that is issued again is the same step. The invariants above then hold it to one stage, one waiter record or wake, and one completion.
 
-Every property was seen to fail on a copy of the model with one planted fault, where needed with the properties that would fail first switched off. The faults include a tag compare that ignores the slot, a fill that leaves its bank open to reads, an MSHR freed when its fill arrives, a waiter that is never retired, and misses of one slot that never allocate. The last one breaks only the liveness property.
+Cover points count how often the windows that the RTL must get right are reached: two lanes sharing a word, a miss lost to two pending ways or to busy MSHRs, a request meeting the fill of its line in S3, an error fill, a second thread of one lane parking on the same MSHR, a request in S2 or S3 for the line whose MSHR frees in that cycle, and a wake lost with the error, while its line is valid, while its line is not in the L1, and while its line is pending again on a new MSHR. Each was reached at least 2,000 times in the run above.
+
+Whether a step issued again after a lost wake takes each path can only be seen with a flag per thread, which makes the model too large for the time limit. A copy with that flag was run through its state search without the liveness check (7,082,897 states, no error). It showed that such a step hits, joins, allocates, allocates while an MSHR of its line still wakes its other waiters, and loses its bank to a fill, and that a step whose error wake was lost allocates again and can complete with the error of its second read.
+
+Every property was seen to fail on a copy of the model with one planted fault, where needed with the properties that would fail first switched off. The faults include a tag compare that ignores the slot, a fill that leaves its bank open to reads, an MSHR freed when its fill arrives, a waiter that is never retired, and misses of one slot that never allocate. The last one breaks only the liveness property. A lost wake that leaves its thread parked and a lost wake that stays in its wake register each break the invariant on waiter records and wakes.
 
 Rules taken from the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -230,9 +241,10 @@ The model follows the decisions the RTL takes, and the specification must state 
 * At most one MSHR is allocated per cluster and cycle, and other misses of that cycle are lost.
 * A fill owns its bank for one cycle, and the access it displaces is lost, whether a hit, a join or a miss.
 * The fill sets the way valid in its own cycle, and the wake engine starts in the next cycle. It wakes one waiter per lane per cycle, lowest thread entry first.
-* An MSHR frees in the cycle its last waiter is loaded into a wake register, because that register already holds the word. The front may take the wake later.
+* An MSHR frees in the cycle its last waiter is loaded into a wake register, because that register already holds the word. The front takes every wake in the next cycle, and never holds one.
+* A wake that finds no room for the thread's match record is lost. The thread returns to the ready threads with its step not taken and issues the step again, and the MSHR has already freed or frees as usual.
 * One fill is in progress at a time. The next fill waits in the fill register until the wake engine is idle, and the L2 response is held meanwhile.
-* An error fill sets the way back to invalid. A miss of that line afterwards allocates a new MSHR and requests the line again, even while the failed MSHR still wakes its waiters, so two busy MSHRs can hold one line and slot for a few cycles. Only one of them is ever unfilled. The same can happen after a good fill whose line is evicted before all its waiters are woken, but that takes a third MSHR, so the model does not reach it.
+* An error fill sets the way back to invalid. A miss of that line afterwards allocates a new MSHR and requests the line again, even while the failed MSHR still wakes its waiters, so two busy MSHRs can hold one line and slot for a few cycles. Only one of them is ever unfilled. A step whose error wake was lost is one such miss. The same can happen after a good fill whose line is evicted before all its waiters are woken, but that takes a third MSHR, so the model does not reach it.
 
 The fill's hold on its bank is what keeps waiters from being lost. If the bank stayed open, a request that joins in the fill cycle would be recorded one cycle later, and the wake engine could drain the MSHR's only earlier waiter and free it in that same cycle. The cases below are the counterexamples the model produced, and the tests of the transition pipeline must reach each of them.
 
@@ -258,5 +270,6 @@ The cycle model was cut down to finish within the time limit. It leaves out thes
 * More than one set and word offsets within a line. Lanes on the same line always ask for the same word.
 * A third MSHR. With two, no response can wait for the wake engine, because the L2 has nothing else to offer.
 * Backpressure on line requests. The L2 takes one every cycle, so the request arbiter always has at most one request and its pointer is left out.
-* The L1 clear of a retiring slot, reset in mid-traffic, and the accept credits of the front, which appear only as the front holding off a wake.
+* The L1 clear of a retiring slot and reset in mid-traffic.
+* The record pool, the shared credits and the lanes' record queues, which appear only as the free choice to lose the wakes of a cycle. Every wake of that cycle is lost, so one lane losing its wake while the other lane's wake completes in the same cycle is left out. A copy of the model with a choice per lane reached 927,408 states, 2,259 more than this model, hit no further cover point and took 205 and 252 seconds in two runs, where this model took 169 seconds at a similar load.
 * A lane's third thread and a thread's later steps.

@@ -186,9 +186,9 @@ end;
 
 -- One clock edge of the cluster
 
-ruleset pick0: pick0_t; pick1: pick1_t; offer: offer_t; wake_ready: boolean do
+ruleset pick0: pick0_t; pick1: pick1_t; offer: offer_t; lose: boolean do
 rule "clock"
-  (wake_ready | hw.wake[0].valid | hw.wake[1].valid) &
+  (lose -> (hw.wake[0].valid | hw.wake[1].valid)) &
   (offer = 2*L1_MSHRS | (hw.l2_busy[offer / 2] & free_after_edge())) &
   (pick0 = LANE_THREADS*NUM_KEYS | issue_ok(0, pick0 / NUM_KEYS, pick0 % NUM_KEYS)) &
   (pick1 = NUM_KEYS | issue_ok(1, 0, pick1))
@@ -218,7 +218,6 @@ var
   resp_take: boolean;
   matches: 0..LANE_THREADS;
   first: entry_t;
-  load: boolean;
   remaining: boolean;
   all_were_done: boolean;
 begin
@@ -246,16 +245,36 @@ begin
     endif;
   endfor;
 
-  -- Complete woken steps
+  -- Take every wake, and send a lost one back to the ready threads
+  -- A lost wake found no room for its match record. Every wake of the cycle is
+  -- lost at once, because a choice per lane takes half as long again to check
+  -- for under one percent more states.
   for l: lane_t do
-    if hw_was.wake[l].valid & wake_ready then
+    if hw_was.wake[l].valid then
       alias t: thr[l][hw_was.wake[l].entry] do
         assert thr_was[l][hw_was.wake[l].entry].state = T_PARKED
           "wake for a thread that is not parked";
-        assert hw_was.wake[l].err | hw_was.wake[l].word = t.key
-          "wake with another line's data";
-        t.state := T_DONE;
-        undefine t.key;
+        if lose then
+          cover "an error wake is lost" hw_was.wake[l].err;
+          cover "a wake is lost while its line is valid"
+            exists w: way_t do
+              hw_was.way[w].state = WAY_VALID & hw_was.way[w].key = t.key
+            endexists;
+          cover "a wake is lost while its line is not in the L1"
+            forall w: way_t do
+              hw_was.way[w].state = WAY_INVALID | hw_was.way[w].key != t.key
+            endforall;
+          cover "a wake is lost while its line is pending again"
+            exists w: way_t do
+              hw_was.way[w].state = WAY_PENDING & hw_was.way[w].key = t.key
+            endexists;
+          t.state := T_READY;
+        else
+          assert hw_was.wake[l].err | hw_was.wake[l].word = t.key
+            "wake with another line's data";
+          t.state := T_DONE;
+          undefine t.key;
+        endif;
       endalias;
     endif;
   endfor;
@@ -525,9 +544,7 @@ begin
         endif;
       endfor;
     endif;
-    load := matches > 0 & (!hw_was.wake[l].valid | wake_ready);
-    cover "a waiter waits for the front" matches > 0 & !load;
-    if load then
+    if matches > 0 then
       hw.wake[l].valid := true;
       hw.wake[l].entry := first;
       hw.wake[l].word := hw_was.wake_data;
@@ -536,13 +553,10 @@ begin
       undefine hw.waiter[l][first].mshr;
       if matches > 1 then remaining := true; endif;
     else
-      if matches > 0 then remaining := true; endif;
-      if wake_ready then
-        hw.wake[l].valid := false;
-        undefine hw.wake[l].entry;
-        undefine hw.wake[l].word;
-        undefine hw.wake[l].err;
-      endif;
+      hw.wake[l].valid := false;
+      undefine hw.wake[l].entry;
+      undefine hw.wake[l].word;
+      undefine hw.wake[l].err;
     endif;
   endfor;
 

@@ -28,6 +28,8 @@ type
     steps: steps_t;
     slot: slot_t;
     line: line_t;
+    -- Marks a step issued again after a lost wake, for the cover points only
+    retry: boolean;
   end;
 
   l1_entry_t: record
@@ -86,6 +88,7 @@ begin
   assert (e | d = threads[c][l].slot) "step completed with another slot's data";
   threads[c][l].steps := threads[c][l].steps - 1;
   threads[c][l].state := T_IDLE;
+  threads[c][l].retry := false;
   undefine threads[c][l].line;
 end;
 
@@ -114,6 +117,7 @@ ruleset c: cluster_t; l: lane_t; ln: line_t do
     l1[c][ln][threads[c][l].slot].valid
   ==>
   begin
+    cover "a step issued again after a lost wake hits" threads[c][l].retry;
     complete_step(c, l, threads[c][l].slot, false);
   end;
 
@@ -126,6 +130,7 @@ ruleset c: cluster_t; l: lane_t; ln: line_t do
   var s: slot_t;
   begin
     s := threads[c][l].slot;
+    cover "a step issued again after a lost wake joins" threads[c][l].retry;
     assert !l1[c][ln][s].waiter[l] "lane already waits on this MSHR";
     l1[c][ln][s].waiter[l] := true;
     threads[c][l].state := T_PARKED;
@@ -141,6 +146,7 @@ ruleset c: cluster_t; l: lane_t; ln: line_t do
   var s: slot_t;
   begin
     s := threads[c][l].slot;
+    cover "a step issued again after a lost wake allocates" threads[c][l].retry;
     assert !l2_req[c][ln][s] "second L2 request for one line";
     l1[c][ln][s].mshr_busy := true;
     l1[c][ln][s].mshr_filled := false;
@@ -280,6 +286,21 @@ ruleset c: cluster_t; l: lane_t; ln: line_t; s: slot_t do
     l1[c][ln][s].waiter[l] := false;
     complete_step(c, l, s, l1[c][ln][s].mshr_err);
   end;
+
+  -- A wake that finds no room for its match record is lost. The thread
+  -- issues the step again, and the MSHR frees as usual.
+  rule "wake lost"
+    l1[c][ln][s].mshr_busy & l1[c][ln][s].mshr_filled & l1[c][ln][s].waiter[l]
+  ==>
+  begin
+    assert threads[c][l].state = T_PARKED & threads[c][l].line = ln &
+      threads[c][l].slot = s "wake for a thread that is not parked on this line";
+    cover "an error wake is lost" l1[c][ln][s].mshr_err;
+    l1[c][ln][s].waiter[l] := false;
+    threads[c][l].state := T_IDLE;
+    threads[c][l].retry := true;
+    undefine threads[c][l].line;
+  end;
 endruleset;
 
 ruleset c: cluster_t; ln: line_t; s: slot_t do
@@ -302,6 +323,7 @@ begin
       threads[c][l].state := T_IDLE;
       threads[c][l].steps := STEPS;
       threads[c][l].slot := l % NUM_SLOTS;
+      threads[c][l].retry := false;
       undefine threads[c][l].line;
     endfor;
     for ln: line_t do
