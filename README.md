@@ -179,7 +179,7 @@ In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`
 
 The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,242,436, 344,636, 9,497, 1,680 and 22 times, and in that of `la_progress_full` 1,134,718, 158,913, 4,840, 602 and 53 times, with none longer. Both were run on the present tree. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
-`make model` passes its four models, as the Texoma-DFA protocol models document describes; they were not rerun after the L2 request path changed. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 24 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`); the rest of `make formal-ci` was not rerun since. The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 41 deliberate test bugs of the mutant table, 34 are killed by their tests, 6 are proved equivalent with eqy (M10, M16, M23, M30, M32, M46), and 1 is waived with its reason (M05). M33, which ends a slot's retirement before its L2 sweep, is killed by `top_retire`, which times each retirement against the sweep and retires a slot twice. M49, which changes how an L1 parity error that finds every MSHR busy is handled, is killed by `cluster_l1_parity_busy`, which reads injected words while every MSHR is busy (see the Mutants section of the verification document). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
+`make model` passes its four models on the present tree, as the Texoma-DFA protocol models document describes, in 3 minutes 34 seconds. The protocol models of the MSHRs include a wake that is lost for want of room for its match record, after which the thread issues its step again, which can hit, join an MSHR, or miss and read the line again. The L1 cycle model takes 158 to 172 seconds on a lightly loaded machine, so on a heavily loaded one it can pass its 300-second limit. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 24 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`); the rest of `make formal-ci` was not rerun since. The 8-slot scheduler proof (k-induction, depth 12, 290 s of CPU) and the L2 bank to 28 cycles run in `make formal` and passed in runs of their own; the whole of `make formal` was not rerun. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 41 deliberate test bugs of the mutant table, 34 are killed by their tests, 6 are proved equivalent with eqy (M10, M16, M23, M30, M32, M46), and 1 is waived with its reason (M05). M33, which ends a slot's retirement before its L2 sweep, is killed by `top_retire`, which times each retirement against the sweep and retires a slot twice. M49, which changes how an L1 parity error that finds every MSHR busy is handled, is killed by `cluster_l1_parity_busy`, which reads injected words while every MSHR is busy (see the Mutants section of the verification document). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
 
 ## Known issues
 
@@ -195,7 +195,6 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - `make gate-equiv` does not pass, because the check of `txd_xpipe` gets no answer. On the release 1.1.2 RTL it stopped after 1,783 s (3,097 s of CPU, 6.62 GB) with one point undecided, bit 39 of `o_par_l1_report` (the top bit of the count of failing L1 parity reads, a population count over the 64 banks), and no difference found. An earlier run on four threads got no answer after 3,583 s. Every other part and the glue are proved, each L2 bank against the reference of its own bank number.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
 - `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and `make pnr-whole` tries them (see Layout of the reduced build): that run was ended for lack of memory during timing repair after the clock tree. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
-- The protocol model of the MSHRs does not include a wake that is taken as a loser for want of room for its record. That path is in the lane queue proof and is run by the cluster tests `cluster_wake_credit` and `cluster_wake_credit_err` and the top-level `*_wake_credit*` tests.
 - The control unit testbench `tb_ctrl` was seen to stop in Verilator on the counter check `a_count_step` of CNT[28], on this release and the one before. It passes in the simulator, and its tests are not in the coverage lists, so its lines are counted only through the tops.
 - On a loaded machine the simulator can restart a long run after an internal fault, which makes that run several times slower.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
