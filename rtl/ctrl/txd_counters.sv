@@ -57,37 +57,36 @@ module txd_counters
   assign o_cluster_counters = cluster_count_r;
 
 `ifndef SYNTHESIS
+  // Keep the last values by hand. Verilator 5.052 loads the $past history of every
+  // iteration of a generate loop from its first one, so $past would compare each
+  // counter with counter 0.
+  logic     past_rst_n;
+  cnt_t     past_count        [NUM_COUNTERS];
+  cnt_inc_t past_inc          [NUM_COUNTERS];
+  cnt_t     past_cluster_count[NUM_CLUSTERS] [NUM_CLUSTER_COUNTERS];
+  cnt_inc_t past_cluster_inc  [NUM_CLUSTERS] [NUM_CLUSTER_COUNTERS];
+
+  always_ff @(posedge i_clk) begin
+    past_rst_n         <= i_rst_n;
+    past_count         <= count_r;
+    past_inc           <= inc_r;
+    past_cluster_count <= cluster_count_r;
+    past_cluster_inc   <= i_cluster_inc;
+  end
+
   // Counters move by exactly the registered increment
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_check
-    cnt_t     count;
-    cnt_inc_t step;
-    assign count = count_r[i];
-    assign step  = inc_r[i];
     a_count_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) |-> count == $past(
-        count
-    ) + cnt_t'($past(
-        step
-    )))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        past_rst_n |-> count_r[i] == past_count[i] + cnt_t'(past_inc[i]))
     else $error("txd_counters: counter %0d skipped", i);
   end
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     for (genvar k = 0; k < NUM_CLUSTER_COUNTERS; k++) begin : g_check
-      cnt_t     count;
-      cnt_inc_t step;
-      assign count = cluster_count_r[c][k];
-      assign step  = i_cluster_inc[c][k];
       a_cluster_count_step :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-          i_rst_n
-      ) |-> count == $past(
-          count
-      ) + cnt_t'($past(
-          step
-      )))
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          past_rst_n |-> cluster_count_r[c][k] == past_cluster_count[c][k] + cnt_t'(past_cluster_inc[c][k]))
       else $error("txd_counters: cluster %0d counter %0d skipped", c, k);
     end
   end

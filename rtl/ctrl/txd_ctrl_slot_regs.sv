@@ -225,14 +225,21 @@ module txd_ctrl_slot_regs
     for (genvar p = 0; p < NUM_PROFILES; p++) begin : g_profile
       assign profiles_flat[p*$bits(profile_t)+:$bits(profile_t)] = profile_r[s][p];
     end
+
+    // Keep the last values by hand, because Verilator 5.052 loads the $past history of
+    // every slot from slot 0
+    logic past_in_use;
+    logic [NUM_GROUPS*$bits(group_desc_t)-1:0] past_groups_flat;
+    logic [NUM_PROFILES*$bits(profile_t)-1:0] past_profiles_flat;
+    always_ff @(posedge i_clk) begin
+      past_in_use        <= in_use;
+      past_groups_flat   <= groups_flat;
+      past_profiles_flat <= profiles_flat;
+    end
+
     a_slot_frozen :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) in_use && $past(
-        in_use
-    ) |-> $stable(
-        groups_flat
-    ) && $stable(
-        profiles_flat
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) in_use && past_in_use |->
+        groups_flat == past_groups_flat && profiles_flat == past_profiles_flat)
     else $error("txd_ctrl_slot_regs: slot %0d registers written while in use", s);
   end
 `endif
