@@ -341,12 +341,6 @@ Verilator 5.052 gets ``$past`` and ``$stable`` wrong inside generate loops. It k
    * - Assertion
      - Module
      - History that Verilator uses
-   * - ``a_count_step``
-     - ``txd_counters``
-     - Statistics counter 0
-   * - ``a_cluster_count_step``
-     - ``txd_counters``
-     - Statistics counter 0, because its nets are also named ``count`` and ``step``
    * - ``a_rd_resp_stable``
      - ``txd_axi_master``
      - Read response 0
@@ -359,16 +353,13 @@ Verilator 5.052 gets ``$past`` and ``$stable`` wrong inside generate loops. It k
    * - ``a_result_latency``
      - ``txd_xpipe``
      - The entry issued on lane 0
-   * - ``a_slot_frozen``
-     - ``txd_ctrl_regs``
-     - Version slot 0
 
 ``dv/coverage/past_in_generate.sv`` shows the fault in a few lines. Four counters with different steps are checked with ``$past``, against registers kept by hand, and with ``$past`` again in a second loop that visits them in reverse order through nets of the same names. In the simulator every check passes. In Verilator the ``$past`` checks fail in every cycle except those that happen to look at counter 0, and the hand-kept check never fails. To repeat it, run::
 
    verilator --binary --timing --assert --top-module past_in_generate dv/coverage/past_in_generate.sv
    obj_dir/Vpast_in_generate +verilator+error+limit+1000
 
-The generated C++ of the ``tb_top`` coverage build shows the same sharing. For example, the history register of ``a_rd_resp_stable`` is loaded from ``resp_r[0]`` and compared with ``resp_r[k]`` for every response ``k``, and ``a_cluster_count_step`` reads the registers that hold ``count_r[0]`` and ``inc_r[0]`` of the statistics counters. A testbench race was ruled out first, because the testbench drives every ready and response signal involved with nonblocking assignments on the clock edge. In the earlier runs no failure of ``a_rd_resp_stable``, ``a_req_stable``, ``a_win_req_stable``, ``a_result_latency``, ``a_slot_frozen`` or ``a_count_step`` came from the first iteration of its loop.
+The generated C++ of the ``tb_top`` coverage build shows the same sharing. For example, the history register of ``a_rd_resp_stable`` is loaded from ``resp_r[0]`` and compared with ``resp_r[k]`` for every response ``k``. The counter checks of ``txd_counters`` (``a_count_step``, ``a_cluster_count_step``) and the slot check of ``txd_ctrl_slot_regs`` (``a_slot_frozen``) compare with registers that keep the last values, in place of ``$past`` and ``$stable``, so they pass in Verilator and need no waiver. Before that change the waivers of the counter checks also hid a planted fault, a copy of the RTL in which CNT[28] skips a value, which the checks now catch in both simulators. A testbench race was ruled out first, because the testbench drives every ready and response signal involved with nonblocking assignments on the clock edge. In the earlier runs no failure of ``a_rd_resp_stable``, ``a_req_stable``, ``a_win_req_stable`` or ``a_result_latency`` came from the first iteration of its loop.
 
 The checks are listed in ``dv/coverage/assert_waivers.tsv`` with their reasons. A line of kind ``after-first`` sets aside a failure only when it comes from a generate iteration other than the first (a scope ``g_name[N]`` with ``N`` above 0 between the check and its module instance), so the first iteration, whose history Verilator loads correctly, is still checked. A line of kind ``all`` sets aside every failure of the check. Waived failures are counted in the output, and any other assertion failure or error fails the run. The coverage runs are started with a high error limit so that the waived failures do not end them. ``run.py --report-only`` judges the finished runs again from their logs and exit codes, so that a change to the waivers needs no rerun.
 
@@ -431,7 +422,7 @@ Results
      - 9 of 9
      - every one
 
-The longest run was ``la_oversize_desc``, with 2,154 seconds of CPU, in which the waivers set aside 12,023,072 failures of ``a_count_step`` and 3,431,773 of ``a_cluster_count_step``. ``la_cov_random`` passes in Verilator with the weighted fields of the traffic class drawn in ``pre_randomize()``. The rarest cover point is ``cp_commit_mid_segment``, reached once. The per-file figures and every point not reached are in ``build/coverage/report.txt``.
+The longest run was ``la_oversize_desc``, with 2,154 seconds of CPU. ``la_cov_random`` passes in Verilator with the weighted fields of the traffic class drawn in ``pre_randomize()``. The rarest cover point is ``cp_commit_mid_segment``, reached once. The per-file figures and every point not reached are in ``build/coverage/report.txt``.
 
 ``dv/coverage/ci.list`` runs ``la_ctx_evict`` on the lookaside top with 64 contexts, so that the egress, DMA and page units of that top have data in ``make coverage-ci``, and so that a context is written back while its flow has a segment waiting (``cp_context_evicted_while_pending``).
 

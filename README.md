@@ -195,7 +195,6 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - `make gate-equiv` does not pass, because the check of `txd_xpipe` gets no answer. On the release 1.1.2 RTL it stopped after 1,783 s (3,097 s of CPU, 6.62 GB) with one point undecided, bit 39 of `o_par_l1_report` (the top bit of the count of failing L1 parity reads, a population count over the 64 banks), and no difference found. An earlier run on four threads got no answer after 3,583 s. Every other part and the glue are proved, each L2 bank against the reference of its own bank number.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
 - `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and `make pnr-whole` tries them (see Layout of the reduced build): that run was ended for lack of memory during timing repair after the clock tree. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
-- The control unit testbench `tb_ctrl` was seen to stop in Verilator on the counter check `a_count_step` of CNT[28], on this release and the one before. It passes in the simulator, and its tests are not in the coverage lists, so its lines are counted only through the tops.
 - On a loaded machine the simulator can restart a long run after an internal fault, which makes that run several times slower.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
