@@ -187,7 +187,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 
 - Both tops miss the throughput target. On the trie-order groups with each planted segment filled until 3.3% of its bytes are written, `top_throughput_trie_dense` gives 43.81 useful steps per cycle and `la_throughput_trie_dense` 46.21, against 62.5. In a window of 16,000 cycles after 8,000, `top_throughput_trie_dense_short` and `la_throughput_trie_dense_short` give 50.72 and 55.29, falling from 56.55 to 44.86 and from 60.99 to 47.96 over the four parts of the window. The last string planted into a segment overshoots its 3.3%, so this traffic puts 1.92% of the payload inside planted matches, where the performance conditions of the specification give 1%. Each useful step then takes 0.010 L1 MSHRs that are answered from DRAM, against 0.005 with 1% planted, and each of them is held for 230 cycles, while the 0.024 MSHRs per step that the L2 answers are held for 14. The 32 MSHRs of a cluster are open 30.1 on average and none is free in 56% of the cycles, so the 128 MSHRs of the block allow at most about 48.5 useful steps per cycle on this traffic. At 62.5 useful steps per cycle and 200 cycles of DRAM latency they allow at most about 0.0074 MSHRs answered from DRAM per useful step. The same groups with 1% of the payload planted give 67.83 (`top_throughput_trie`) and 72.30 (`la_throughput_trie`). On the suite's breadth-first groups the inline top gives 62.64 (`top_throughput_full`), 62.48 (`top_throughput_full_seed51`) and 62.13 (`top_throughput_full_seed52`), so it has no margin there, and the lookaside top gives 64.37 (`la_throughput_full`). Of the slots of the inline run at seed 50, 23.5% are empty because the lane's thread is in another warp and 11.6% lose a bank, and 17.5% of the L2 lookups miss. In a diagnostic run outside the make targets, with a monitor on the transition pipeline, the L1 steps that lost on `top_throughput_trie_dense_short` were 55% misses held for want of a free MSHR, 31% misses that lost the cluster's one MSHR allocation of the cycle or found both ways of their set pending, and 14% bank conflicts, and on `top_throughput_full_seed52` 46%, 37% and 17%. The four dense tests and the two extra seeds are in `dv/known_failing.list`.
 - The L1 set of a line is bit 2 to bit 0 of its line address. A row of 33 to 64 entries spans four lines, so those bits are one bit of the state and the class part, and the lines of classes 0 to 15, where most random bytes fall, use two of the eight sets of each bank. In a trial outside the make targets with the set taken from bits 8 to 6 instead, `top_throughput_trie_dense_short` gave 55.50 useful steps per cycle in place of 50.72, with 16% fewer L1 misses, and `top_throughput_full_seed52` gave 62.11 in place of 62.13. The set function of the L1 is not changed.
-- Lane utilization is missed on the inline top: `top_utilization_full` gives 69.7% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.8%, on the present tree. On the build with the window prefetch they gave 69.8% and 69.9%, and the prefetch had raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports (70.5% of the port cycles, with a request offered in every one), and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. More window bandwidth (a port that is not blocked by a higher-ranked request that is itself not granted, or more ports) is the next step, and it lies in the payload buffer and the window fetch ports.
+- Lane utilization is missed on the inline top: `top_utilization_full` gives 69.7% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.8%, on the present tree. On the build with the window prefetch they gave 69.8% and 69.9%, and the prefetch had raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports (70.5% of the port cycles, with a request offered in every one), and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. A trial outside the make targets in which a window that a stream blocks no longer blocks the windows ranked below it gave 69.7% again, with the window ports taking a request in 70.3% of their cycles, so the conflicts between windows are not what binds. More window ports, or more window bandwidth per port, is the next step, and it lies in the payload buffer and the window fetch ports.
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.57 useful steps per cycle, 47.7% and 44.4% of the issue slots useful in the last run of `make ci`).
 - Neither top has been shown to meet the 2,500 ps clock in the layout estimate of `make synth`. The last synthesis of the inline top that finished, `make synth-txd_inline_top SYNTH_THREADS=4`, ran on the tree before the hot-row descriptor and served-flag registers moved into the transition pipeline. It missed by 34.1 ps on the hot-row arbiter's served flags into the pipeline (`lane_served_r` to `i_hot_served`), by 27.3 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`) and by 15.9 ps on the MSHR request register out of it (`req_r` to `o_l2_req`), and every wake path met. The lookaside top was last synthesized from the release RTL, before the wake register moved (-26 ps). Seven runs of `make synth` on the present tree ended when the machine ran out of memory, the last two of them `make synth-txd_inline_top SYNTH_THREADS=4` on the release 1.1.2 tree, were ended in the blast of the netlist, 9 minutes into the run, after it had passed 10.5 GB while other jobs held a few GB, so neither top has figures for it. Synthesis builds the pipeline apart and gives the side outside each border bit about what it first estimated for it, so a flop that drives a pipeline input straight misses when the final estimate finds it later. The descriptor copy and the S3 served flags therefore now sit inside the pipeline (see the step loop in the specification). `make synth-unit-txd_cluster SYNTH_THREADS=2` on the present tree, with the window prefetch merged, gives 254,438 flops and +49 ps inside the units, and the estimate of the border bits misses by 30.5 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`), by 7.1 ps on the class into the pipeline (`o_issue_cls` to `i_issue_cls`), by 3.4 and 2.6 ps on the prefetch's issue flags out of the collector (`issue_window_last_r` to `o_issue_window_end`, `issue_more_r` to `o_issue_more`) and by 2.3 ps on the hot-row valid flags (`hot_r` to `o_hot_valid`). The served-flag and descriptor paths meet there. Only this run of the cluster alone builds the collector apart, and its window responses arrive at 20% of the period by the constraints. Both tops build the collector in place and time those paths whole. With the table memory parity merged, the same target gives 259,647 flops, 1,824 macros and -1 ps inside the units (263 s of CPU, 2.7 GB), and the estimate of the border bits misses by 14.3 ps on the L1 parity report out of the pipeline (`o_par_l1_report`, formed from the S4 parity flags and registered outside the pipeline, in the cluster) and by 7.0 ps on the prefetch's window-end flag out of the collector (`issue_window_last_r` to `o_issue_window_end`). Registering the report inside the pipeline, with the cluster passing it on, would keep its cycle and remove that border path; it is not built. Neither top was synthesized with the parity, because `make synth` needs 15 GB and could not run beside the test runs. The per-unit border report of the results files times every border bit over the whole netlist before buffering, with ideal clocks, and overstates misses on nets of large fan-out. In the last inline run its worst bits were the write-back's ready into the pipeline (`i_wake_ready`, -591.9 ps to the MSHR state), the finish port between the context manager and the ingress (`i_finish`, -487.8 ps), the pick entry into the collectors (`i_pick_entry`, -465.2 ps), the wake operands out of them (`o_wake_state_bits`, -383.6 ps), the hot-row banks out of the pipeline (`o_hot_bank`, -98.2 ps) and the L2 responses into the match unit (`o_resp` to `i_l2_resp`, -74.3 and -65.8 ps). The layout estimate buffers these nets and found no miss on them beyond the three paths named above, so it is the figure to meet.
