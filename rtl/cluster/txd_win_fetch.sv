@@ -141,16 +141,19 @@ module txd_win_fetch
     end
 
 `ifndef SYNTHESIS
-    win_req_t req_data;
-    lane_t    resp_lane;
-    assign req_data  = req_r[p];
+    lane_t resp_lane;
     assign resp_lane = i_win_resp[p].tag[WIN_TAG_W-1:ENTRY_W];
+
+    // Keep the last request by hand, because Verilator 5.052 loads the $stable
+    // history of both ports from port 0
+    win_req_t past_req;
+    always_ff @(posedge i_clk) begin
+      past_req <= req_r[p];
+    end
 
     a_req_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_win_req_valid[p] && !i_win_req_ready[p] |=> o_win_req_valid[p] && $stable(
-        req_data
-    ))
+        o_win_req_valid[p] && !i_win_req_ready[p] |=> o_win_req_valid[p] && req_r[p] === past_req)
     else $error("txd_win_fetch: request changed while stalled");
 
     a_resp_port :

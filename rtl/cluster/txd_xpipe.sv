@@ -435,20 +435,24 @@ module txd_xpipe
   );
 
 `ifndef SYNTHESIS
+  // Keep the entries issued in the last XPIPE_LATENCY cycles by hand, because
+  // $past in Verilator 5.052 loads the history of every lane from lane 0
+  entry_t past_issue_entry[XPIPE_LATENCY][NUM_LANES];
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      past_issue_entry[0][l] <= i_s0_issue[l].entry;
+    end
+    for (int d = 1; d < XPIPE_LATENCY; d++) begin
+      past_issue_entry[d] <= past_issue_entry[d-1];
+    end
+  end
+
   // Every issued lane gets its result one cycle before its write-back
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_check
-    entry_t issue_entry;
-    entry_t result_entry;
-
-    assign issue_entry  = i_s0_issue[l].entry;
-    assign result_entry = o_result[l].entry;
-
     a_result_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_s0_valid[l] |-> ##XPIPE_LATENCY o_result_valid[l]
-                          && result_entry == $past(
-        issue_entry, XPIPE_LATENCY
-    ))
+                          && o_result[l].entry == past_issue_entry[XPIPE_LATENCY-1][l])
     else
       $error("txd_xpipe: cluster %0d lane %0d result missing or for another entry", CLUSTER_ID, l);
 

@@ -397,15 +397,17 @@ module txd_payload_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) top_wait_r <= WAIT_W'(STREAM_HOLD_AFTER))
   else $error("txd_payload_buf: top window port starved");
 
-  for (genvar q = 0; q < NUM_WIN; q++) begin : g_win_assert
-    win_req_t req;
-    assign req = win_req[q];
+  // Keep the last window requests by hand, because Verilator 5.052 loads the
+  // $stable history of every window port from port 0
+  win_req_t past_win_req[NUM_WIN];
+  always_ff @(posedge i_clk) begin
+    past_win_req <= win_req;
+  end
 
+  for (genvar q = 0; q < NUM_WIN; q++) begin : g_win_assert
     a_win_req_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        win_valid[q] && !win_grant[q] |=> win_valid[q] && $stable(
-        req
-    ))
+        win_valid[q] && !win_grant[q] |=> win_valid[q] && win_req[q] === past_win_req[q])
     else $error("txd_payload_buf: window request changed while stalled");
   end
 `endif

@@ -482,15 +482,18 @@ module txd_axi_master
   ))
   else $error("txd_axi_master: W changed before WREADY");
 
+  // Keep the last read responses by hand, because Verilator 5.052 loads the
+  // $stable history of every response from response 0
+  mem_rd_resp_t past_resp[RD_REQS];
+  always_ff @(posedge i_clk) begin
+    past_resp <= resp_r;
+  end
+
   // Requester responses hold until taken
   for (genvar k = 0; k < RD_REQS; k++) begin : g_resp_check
-    mem_rd_resp_t held;
-    assign held = resp_r[k];
     a_rd_resp_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        resp_valid_r[k] && !resp_ready[k] |=> resp_valid_r[k] && $stable(
-        held
-    ))
+        resp_valid_r[k] && !resp_ready[k] |=> resp_valid_r[k] && resp_r[k] === past_resp[k])
     else $error("txd_axi_master: read response %0d changed while stalled", k);
   end
   a_wr_resp_stable :
