@@ -329,39 +329,46 @@ The RTL modules are kept out of line in Verilator (``dv/coverage/coverage.vlt``)
 
 Verilator builds the transition pipeline's testbench (``dv/unit/xpipe``) with ``--unroll-count 1 --unroll-stmts 1``, which ``dv/coverage/run.py`` adds for that testbench alone. With its default limits Verilator unrolls the lane and bank loops of the testbench's checking functions, which are then inlined at every call, and it ran out of memory in its front end. Its lint stage alone grew past 3 GB and did not finish in 400 seconds, while the design without the testbench took 21 seconds. With the loops kept as loops the lint stage takes 52 seconds and 125 MB. The option only changes how loops are compiled, and the RTL's points of that build are merged by source line like those of every other build.
 
-Assertion waivers
-~~~~~~~~~~~~~~~~~
+Assertion history in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator 5.052 gets ``$past`` and ``$stable`` wrong inside generate loops. It keeps one history register for each distinct expression of a module and loads it from the first generate scope that names it. Every later iteration of the loop, and every other loop that uses a net of the same name, compares its own value with that history. The checks below therefore fail in Verilator although their properties hold, and they pass in the simulator on the same tests.
+Verilator 5.052 gets ``$past`` and ``$stable`` wrong inside generate loops. It keeps one history register for each distinct expression of a module and loads it from the first generate scope that names it, so every later iteration compares its own value with the history of the first. Checks that need a past value inside a generate loop therefore compare with registers that keep the last values, written in the assertion section of their module. These are ``a_count_step`` and ``a_cluster_count_step`` (``txd_counters``), ``a_slot_frozen`` (``txd_ctrl_slot_regs``), ``a_rd_resp_stable`` (``txd_axi_master``), ``a_req_stable`` (``txd_win_fetch``), ``a_win_req_stable`` (``txd_payload_buf``) and ``a_result_latency`` (``txd_xpipe``). The stall checks compare with ``===``, so an unknown value that holds still passes, as with ``$stable``. Planted faults in copies of the RTL fail each of these checks in both simulators, and they were run through the coverage flow in Verilator.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 22 52
+   :widths: 24 42 34
 
-   * - Assertion
-     - Module
-     - History that Verilator uses
+   * - Check
+     - Planted fault (in a copy)
+     - Test, failures in the simulator and in Verilator
+   * - ``a_count_step``
+     - CNT[28] skips a value
+     - control unit tests, both fail
+   * - ``a_cluster_count_step``
+     - a counter of cluster 1 moves without an increment
+     - control unit tests, both fail
+   * - ``a_slot_frozen``
+     - a slot 1 profile changes while the slot is in use
+     - control unit tests, both fail
    * - ``a_rd_resp_stable``
-     - ``txd_axi_master``
-     - Read response 0
+     - every response but response 0 flips a data bit while stalled
+     - ``top_backpressure``, 47 and 36
    * - ``a_req_stable``
-     - ``txd_win_fetch``
-     - Window port 0
+     - the offset of window port 1 toggles while stalled
+     - ``cluster_random``, 928 and 990
    * - ``a_win_req_stable``
-     - ``txd_payload_buf``
-     - Window port 0
+     - the request of window port 1 toggles every other cycle
+     - ``pb_windows``, 525 and 492
    * - ``a_result_latency``
-     - ``txd_xpipe``
-     - The entry issued on lane 0
+     - bit 0 of lane 1's result entry flips
+     - ``xpipe_random``, 32 and 32
 
 ``dv/coverage/past_in_generate.sv`` shows the fault in a few lines. Four counters with different steps are checked with ``$past``, against registers kept by hand, and with ``$past`` again in a second loop that visits them in reverse order through nets of the same names. In the simulator every check passes. In Verilator the ``$past`` checks fail in every cycle except those that happen to look at counter 0, and the hand-kept check never fails. To repeat it, run::
 
    verilator --binary --timing --assert --top-module past_in_generate dv/coverage/past_in_generate.sv
    obj_dir/Vpast_in_generate +verilator+error+limit+1000
 
-The generated C++ of the ``tb_top`` coverage build shows the same sharing. For example, the history register of ``a_rd_resp_stable`` is loaded from ``resp_r[0]`` and compared with ``resp_r[k]`` for every response ``k``. The counter checks of ``txd_counters`` (``a_count_step``, ``a_cluster_count_step``) and the slot check of ``txd_ctrl_slot_regs`` (``a_slot_frozen``) compare with registers that keep the last values, in place of ``$past`` and ``$stable``, so they pass in Verilator and need no waiver. Before that change the waivers of the counter checks also hid a planted fault, a copy of the RTL in which CNT[28] skips a value, which the checks now catch in both simulators. A testbench race was ruled out first, because the testbench drives every ready and response signal involved with nonblocking assignments on the clock edge. In the earlier runs no failure of ``a_rd_resp_stable``, ``a_req_stable``, ``a_win_req_stable`` or ``a_result_latency`` came from the first iteration of its loop.
-
-The checks are listed in ``dv/coverage/assert_waivers.tsv`` with their reasons. A line of kind ``after-first`` sets aside a failure only when it comes from a generate iteration other than the first (a scope ``g_name[N]`` with ``N`` above 0 between the check and its module instance), so the first iteration, whose history Verilator loads correctly, is still checked. A line of kind ``all`` sets aside every failure of the check. Waived failures are counted in the output, and any other assertion failure or error fails the run. The coverage runs are started with a high error limit so that the waived failures do not end them. ``run.py --report-only`` judges the finished runs again from their logs and exit codes, so that a change to the waivers needs no rerun.
+``dv/coverage/assert_waivers.tsv`` holds no waiver. A line of kind ``after-first`` would set aside a failure only when it comes from a generate iteration other than the first (a scope ``g_name[N]`` with ``N`` above 0 between the check and its module instance), and a line of kind ``all`` every failure of the check. Waived failures would be counted in the output, and any other assertion failure or error fails the run. ``run.py --report-only`` judges the finished runs again from their logs and exit codes, so that a change to the waivers needs no rerun.
 
 Exclusions
 ~~~~~~~~~~

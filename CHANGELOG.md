@@ -2,7 +2,7 @@
 
 ## 1.1.2 (2026-12-24)
 
-- The statistics counter and slot register checks keep their own history registers, so they run correctly in Verilator without a waiver, and the control unit tests are in the coverage lists.
+- Every assertion that needs a past value inside a generate loop keeps its own history registers, so all of them run correctly in Verilator and the coverage flow has no assertion waiver left. The control unit tests are in the coverage lists.
 - The protocol models of the MSHRs let a wake be lost for want of room for its match record, after which the thread issues its step again.
 - `cluster_l1_parity_busy` reads words stored with wrong parity while every MSHR of the cluster is busy, and the cluster testbench checks every failed L1 read against a model of the stored parity and the conversion rules, so mutant M49 is killed and the parity rows run in `make mutants-ci`.
 - The synthesis of the reduced build for layout builds each L2 bank with its own bank number, so the joined gate-level netlist is equal to the RTL in every bank and `make gate-equiv` proves the L2 and each bank.

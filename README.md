@@ -28,7 +28,7 @@ Texoma-DFA is a multithreaded DFA regular-expression scan engine for a 100 Gb/s 
 
 ## Release
 
-This is release 1.1.2 of Texoma-DFA (see `CHANGELOG.md`). It adds throughput tests on a second traffic, builds each L2 bank with its own bank number in the gate-level flow, kills the last surviving mutant, and makes the counter and slot checks run in Verilator. Its logic is that of release 1.1.1, and only assertion code changed in the RTL. Release 1.1.1 mended five defects of release 1.1: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Release 1.1 had added even parity on every on-chip RAM that holds a copy of the rule tables. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Both tops miss the throughput target. On groups numbered in trie order, with each planted segment filled until 3.3% of its bytes are written, which puts 1.9% of the payload inside planted matches, the inline top gives 43.81 useful steps per cycle and the lookaside top 46.21, because the L1 MSHRs that wait on DRAM for the deep rows of the planted rules limit both. With 1% of the payload planted into the same groups they give 67.83 and 72.30, and on the suite's breadth-first groups the inline top gives 62.13 to 62.64 at three seeds and the lookaside top 64.37. The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on both tops, lane utilization on the inline top (69.7% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
+This is release 1.1.2 of Texoma-DFA (see `CHANGELOG.md`). It adds throughput tests on a second traffic, builds each L2 bank with its own bank number in the gate-level flow, kills the last surviving mutant, lets a wake be lost in the MSHR protocol models, and makes every assertion run correctly in Verilator, so the coverage runs need no assertion waiver. Its logic is that of release 1.1.1, and only assertion code changed in the RTL. Release 1.1.1 mended five defects of release 1.1: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Release 1.1 had added even parity on every on-chip RAM that holds a copy of the rule tables. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Both tops miss the throughput target. On groups numbered in trie order, with each planted segment filled until 3.3% of its bytes are written, which puts 1.9% of the payload inside planted matches, the inline top gives 43.81 useful steps per cycle and the lookaside top 46.21, because the L1 MSHRs that wait on DRAM for the deep rows of the planted rules limit both. With 1% of the payload planted into the same groups they give 67.83 and 72.30, and on the suite's breadth-first groups the inline top gives 62.13 to 62.64 at three seeds and the lookaside top 64.37. The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on both tops, lane utilization on the inline top (69.7% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
 
 ## Features
 
