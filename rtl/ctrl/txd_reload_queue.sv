@@ -121,13 +121,19 @@ module txd_reload_queue
   end
 
 `ifndef SYNTHESIS
+  // Keep the last requests by hand. A $stable in a generate loop would take its
+  // history from the first iteration in Verilator 5.052.
+  par_reload_t past_reload[NUM_CLUSTERS];
+
+  always_ff @(posedge i_clk) begin
+    past_reload <= i_reload;
+  end
+
   // Requests held until taken
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_check
-    par_reload_t request;
-    assign request = i_reload[c];
     a_req_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid[c] && !o_ready[c] |=> i_valid[c] && $stable(request))
+        i_valid[c] && !o_ready[c] |=> i_valid[c] && i_reload[c] === past_reload[c])
     else $error("txd_reload_queue: cluster %0d changed its request before ready", c);
   end
 
