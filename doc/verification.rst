@@ -332,7 +332,7 @@ Verilator builds the transition pipeline's testbench (``dv/unit/xpipe``) with ``
 Assertion history in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator 5.052 gets ``$past`` and ``$stable`` wrong inside generate loops. It keeps one history register for each distinct expression of a module and loads it from the first generate scope that names it, so every later iteration compares its own value with the history of the first. Checks that need a past value inside a generate loop therefore compare with registers that keep the last values, written in the assertion section of their module. These are ``a_count_step`` and ``a_cluster_count_step`` (``txd_counters``), ``a_slot_frozen`` (``txd_ctrl_slot_regs``), ``a_req_stable`` (``txd_reload_queue``), ``a_rd_resp_stable`` (``txd_axi_master``), ``a_req_stable`` (``txd_win_fetch``), ``a_win_req_stable`` (``txd_payload_buf``) and ``a_result_latency`` (``txd_xpipe``). The stall checks compare with ``===``, so an unknown value that holds still passes, as with ``$stable``. Planted faults in copies of the RTL fail each of these checks in both simulators, except the reload queue's, for which no test holds a cluster's reload request, and all of them ran through the coverage flow in Verilator.
+Verilator 5.052 gets ``$past`` and ``$stable`` wrong inside generate loops. It keeps one history register for each distinct expression of a module and loads it from the first generate scope that names it, so every later iteration compares its own value with the history of the first. Checks that need a past value inside a generate loop therefore compare with registers that keep the last values, written in the assertion section of their module. These are ``a_count_step`` and ``a_cluster_count_step`` (``txd_counters``), ``a_slot_frozen`` (``txd_ctrl_slot_regs``), ``a_req_stable`` (``txd_reload_queue``), ``a_rd_resp_stable`` (``txd_axi_master``), ``a_req_stable`` (``txd_win_fetch``), ``a_win_req_stable`` (``txd_payload_buf``) and ``a_result_latency`` (``txd_xpipe``). The stall checks compare with ``===``, so an unknown value that holds still passes, as with ``$stable``. Planted faults in copies of the RTL fail each of these checks in both simulators, except the reload queue's, for which no fault was planted, and all of them ran through the coverage flow in Verilator.
 
 .. list-table::
    :header-rows: 1
