@@ -79,7 +79,7 @@ The test command is `make ci`. It makes the test cases, then runs `make lint`, `
 | `make formal` | Every SymbiYosys proof and cover, outside CI |
 | `make mutants` | Every planted fault of the mutant table, outside CI |
 
-`.ci/run` ran on a fresh clone with an empty HOME on eight cores in 1,385 s (23 minutes), with no other jobs on the machine. Lint, elaboration, the 14 CI proofs and `make coverage-ci` (97.5% of the lines, 94.7% of the branches and all 9 cover points of the test plan over the runs of `dv/coverage/ci.list`, 488 s) ran first, then the 245 tests in 717 s (5,610 s of CPU; 242 passed, and the 3 listed tests failed as listed), and `make mutants-ci` last (27 killed, 0 survived, 5 equivalent and 2 waived). Another run of the same tree took about three times as long, with about four times the CPU time in its tests. The simulator keeps a link file beside each cached image, rewrites it in place on every run and links more or less of a build from run to run on a busy machine, and later runs of the build inherit what the last run left, so the same test took 5.0 s of CPU in some runs and 17 to 30 s in others (the CI section of the verification document gives the runs). The test runner therefore gives each of its parallel runs a cache folder of its own, filled from the first run of its build, and the slow mark that the simulator can leave on a crowded machine is removed before each run. A `.ci/run` of the release 1.1.1 tree, on a fresh clone with an empty HOME, passed in 3,954 s (66 minutes) on eight cores while full-size throughput runs, a gate-level equivalence check and other simulations ran beside it, at loads of 9 to 19. Lint, elaboration, the 14 CI proofs and `make coverage-ci` (95.7% of the lines, 90.6% of the branches and all 9 cover points, 1,234 s) came first, then 298 tests passed in 2,255 s (13,513 s of CPU, the longest `la_progress` at 296 s and `top_counters_stall` at 293 s) and the 3 listed tests failed as listed, and `make mutants-ci` killed 33 rows, with 6 equivalent and 1 waived. So the half hour that the requirements aim at is not met on a shared machine, and a run with no other jobs was not made. The unit tests and most top-level tests use one cluster of 32 lanes. `top_progress` and `la_progress` run on one cluster with 512 pages. The target tests, `top_progress_full`, `la_progress_full`, `top_counters_stall` and the synthesis use the full size. The simulator, synthesis, layout and equivalence tools and their versions are described in `tools/README.rst`.
+`.ci/run` ran on a fresh clone with an empty HOME on eight cores in 1,385 s (23 minutes), with no other jobs on the machine. Lint, elaboration, the 14 CI proofs and `make coverage-ci` (97.5% of the lines, 94.7% of the branches and all 9 cover points of the test plan over the runs of `dv/coverage/ci.list`, 488 s) ran first, then the 245 tests in 717 s (5,610 s of CPU; 242 passed, and the 3 listed tests failed as listed), and `make mutants-ci` last (27 killed, 0 survived, 5 equivalent and 2 waived). Another run of the same tree took about three times as long, with about four times the CPU time in its tests. The simulator keeps a link file beside each cached image, rewrites it in place on every run and links more or less of a build from run to run on a busy machine, and later runs of the build inherit what the last run left, so the same test took 5.0 s of CPU in some runs and 17 to 30 s in others (the CI section of the verification document gives the runs). The test runner therefore gives each of its parallel runs a cache folder of its own, filled from the first run of its build, and the slow mark that the simulator can leave on a crowded machine is removed before each run. A `.ci/run` of the release 1.1.2 tree, on a fresh clone with an empty HOME and no other jobs on the machine, passed in 2,737 s (46 minutes) on eight cores. Lint, elaboration, the 14 CI proofs and `make coverage-ci` (96.9% of the lines, 92.4% of the branches and all 9 cover points, 750 s) came first, then 299 tests passed in 1,585 s (12,431 s of CPU, the longest `la_progress` at 289 s of CPU) and the 3 listed tests failed as listed, and `make mutants-ci` killed 34 rows, with 6 equivalent and 1 waived. An earlier run of the same tests on this release, with other jobs on the machine, took 3,616 s. So the half hour that the requirements aim at is not met, even on an idle machine. The unit tests and most top-level tests use one cluster of 32 lanes. `top_progress` and `la_progress` run on one cluster with 512 pages. The target tests, `top_progress_full`, `la_progress_full`, `top_counters_stall` and the synthesis use the full size. The simulator, synthesis, layout and equivalence tools and their versions are described in `tools/README.rst`.
 
 ### Layout of the reduced build
 
@@ -189,7 +189,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - The L1 set of a line is bit 2 to bit 0 of its line address. A row of 33 to 64 entries spans four lines, so those bits are one bit of the state and the class part, and the lines of classes 0 to 15, where most random bytes fall, use two of the eight sets of each bank. In a trial outside the make targets with the set taken from bits 8 to 6 instead, `top_throughput_trie_dense_short` gave 55.50 useful steps per cycle in place of 50.72, with 16% fewer L1 misses, and `top_throughput_full_seed52` gave 62.11 in place of 62.13. The set function of the L1 is not changed.
 - Lane utilization is missed on the inline top: `top_utilization_full` gives 69.7% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.8%, on the present tree. On the build with the window prefetch they gave 69.8% and 69.9%, and the prefetch had raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports (70.5% of the port cycles, with a request offered in every one), and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. A trial outside the make targets in which a window that a stream blocks no longer blocks the windows ranked below it gave 69.7% again, with the window ports taking a request in 70.3% of their cycles, so the conflicts between windows are not what binds. More window ports, or more window bandwidth per port, is the next step, and it lies in the payload buffer and the window fetch ports.
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
-- The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.57 useful steps per cycle, 47.7% and 44.4% of the issue slots useful in the last run of `make ci`).
+- The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.93 useful steps per cycle, 48.4% and 45.1% of the issue slots useful in the last run of `make ci`).
 - Neither top has been shown to meet the 2,500 ps clock in the layout estimate of `make synth`. The last synthesis of the inline top that finished, `make synth-txd_inline_top SYNTH_THREADS=4`, ran on the tree before the hot-row descriptor and served-flag registers moved into the transition pipeline. It missed by 34.1 ps on the hot-row arbiter's served flags into the pipeline (`lane_served_r` to `i_hot_served`), by 27.3 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`) and by 15.9 ps on the MSHR request register out of it (`req_r` to `o_l2_req`), and every wake path met. The lookaside top was last synthesized from the release RTL, before the wake register moved (-26 ps). Seven runs of `make synth` on the present tree ended when the machine ran out of memory, the last two of them `make synth-txd_inline_top SYNTH_THREADS=4` on the release 1.1.2 tree, were ended in the blast of the netlist, 9 minutes into the run, after it had passed 10.5 GB while other jobs held a few GB, so neither top has figures for it. Synthesis builds the pipeline apart and gives the side outside each border bit about what it first estimated for it, so a flop that drives a pipeline input straight misses when the final estimate finds it later. The descriptor copy and the S3 served flags therefore now sit inside the pipeline (see the step loop in the specification). `make synth-unit-txd_cluster SYNTH_THREADS=2` on the present tree, with the window prefetch merged, gives 254,438 flops and +49 ps inside the units, and the estimate of the border bits misses by 30.5 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`), by 7.1 ps on the class into the pipeline (`o_issue_cls` to `i_issue_cls`), by 3.4 and 2.6 ps on the prefetch's issue flags out of the collector (`issue_window_last_r` to `o_issue_window_end`, `issue_more_r` to `o_issue_more`) and by 2.3 ps on the hot-row valid flags (`hot_r` to `o_hot_valid`). The served-flag and descriptor paths meet there. Only this run of the cluster alone builds the collector apart, and its window responses arrive at 20% of the period by the constraints. Both tops build the collector in place and time those paths whole. With the table memory parity merged, the same target gives 259,647 flops, 1,824 macros and -1 ps inside the units (263 s of CPU, 2.7 GB), and the estimate of the border bits misses by 14.3 ps on the L1 parity report out of the pipeline (`o_par_l1_report`, formed from the S4 parity flags and registered outside the pipeline, in the cluster) and by 7.0 ps on the prefetch's window-end flag out of the collector (`issue_window_last_r` to `o_issue_window_end`). Registering the report inside the pipeline, with the cluster passing it on, would keep its cycle and remove that border path; it is not built. Neither top was synthesized with the parity, because `make synth` needs 15 GB and could not run beside the test runs. The per-unit border report of the results files times every border bit over the whole netlist before buffering, with ideal clocks, and overstates misses on nets of large fan-out. In the last inline run its worst bits were the write-back's ready into the pipeline (`i_wake_ready`, -591.9 ps to the MSHR state), the finish port between the context manager and the ingress (`i_finish`, -487.8 ps), the pick entry into the collectors (`i_pick_entry`, -465.2 ps), the wake operands out of them (`o_wake_state_bits`, -383.6 ps), the hot-row banks out of the pipeline (`o_hot_bank`, -98.2 ps) and the L2 responses into the match unit (`o_resp` to `i_l2_resp`, -74.3 and -65.8 ps). The layout estimate buffers these nets and found no miss on them beyond the three paths named above, so it is the figure to meet.
 - The cluster and the L2 are not laid out to the end. Each parent is synthesized around its blocks (103,673 cells for the cluster and 106,449 for the L2) and places them. With blocks routed up to M7, the parent's power grid stopped with PDN-0006, because the block's VDD straps on M6 lie under the obstruction that its abstract puts on all of M7. The blocks now leave M7 to their parent. The L2 then passed its power grid around banks laid out that way, with a setup slack of -271 ps after the clock tree, but its global route ended with congestion, about 897,000 tracks over capacity, because the 10 um gaps between the banks leave no room for the L2's own wiring. The banks need wider spacing, or pins only on the sides that face the L2's queues. The cluster was not laid out again after the change. `txd_opcoll` and `txd_xpipe` pass alone only as laid out up to M7, and have not been laid out again up to M6.
 - `make gate-equiv` does not pass, because the check of `txd_xpipe` gets no answer. On the release 1.1.2 RTL it stopped after 1,783 s (3,097 s of CPU, 6.62 GB) with one point undecided, bit 39 of `o_par_l1_report` (the top bit of the count of failing L1 parity reads, a population count over the 64 banks), and no difference found. An earlier run on four threads got no answer after 3,583 s. Every other part and the glue are proved, each L2 bank against the reference of its own bank number.
