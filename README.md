@@ -179,7 +179,7 @@ In `la_utilization_full` (`make test ONLY=la_utilization_full TEST_TIMEOUT=5400`
 
 The progress tests time every thread from the cycle it enters its lane's ready FIFO to the cycle it first issues. In the 100,000-cycle window of `top_progress_full` the waits fall into the bins of 0-7, 8-15, 16-31, 32-63 and 64-127 cycles 1,242,436, 344,636, 9,497, 1,680 and 22 times, and in that of `la_progress_full` 1,134,718, 158,913, 4,840, 602 and 53 times, with none longer. Both were run on the present tree. `la_pages_unscanned` and `la_pages_thread_err` show the free page count back at 2,048 after segments that no thread walks and after read and table errors on one group, with no double free. `top_regs_access` checks 1,183 register accesses against the register map. `top_counters_stall` passes at full size: CNT[25] (a bank's replay queue holds a request and no MSHR is free) read 74,201 and CNT[26] (DRAM read tags exhausted) 5,537, each between the bounds that its monitors give.
 
-`make model` passes its four models on the present tree, as the Texoma-DFA protocol models document describes, in 3 minutes 34 seconds. The protocol models of the MSHRs include a wake that is lost for want of room for its match record, after which the thread issues its step again, which can hit, join an MSHR, or miss and read the line again. The L1 cycle model takes 158 to 172 seconds on a lightly loaded machine, so on a heavily loaded one it can pass its 300-second limit. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 24 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`). `make formal-ci` passed its 14 tasks in the CI run of release 1.1.2. `make formal` passed all 15 of its proof and cover tasks on the release 1.1.2 tree, among them the 8-slot scheduler proof (k-induction, depth 12, 79 s of CPU), the L2 bank to 28 cycles (127 s), the 4-entry lane queue proof (264 s) and the wide MSHR proof (86 s), on a machine shared with a coverage run. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 41 deliberate test bugs of the mutant table, 34 are killed by their tests, 6 are proved equivalent with eqy (M10, M16, M23, M30, M32, M46), and 1 is waived with its reason (M05). M33, which ends a slot's retirement before its L2 sweep, is killed by `top_retire`, which times each retirement against the sweep and retires a slot twice. M49, which changes how an L1 parity error that finds every MSHR busy is handled, is killed by `cluster_l1_parity_busy`, which reads injected words while every MSHR is busy (see the Mutants section of the verification document). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
+`make model` passes its four models on the present tree, as the Texoma-DFA protocol models document describes, in 3 minutes 34 seconds. The protocol models of the MSHRs include a wake that is lost for want of room for its match record, after which the thread issues its step again, which can hit, join an MSHR, or miss and read the line again. The L1 cycle model takes 158 to 172 seconds on a lightly loaded machine, so on a heavily loaded one it can pass its 300-second limit. `make formal-ci` runs 14 proof and cover tasks, among them the L2 bank with its replay queue (bounded, 24 cycles), the 2-lane MSHR proof (k-induction, depth 8) and the 6-slot warp scheduler proof with steering (k-induction, depth 10). The lane queue proof follows each entry's next-window state with the prefetch, and its 2-entry task passed in 4 s of CPU and its cover task in 19 s (`make formal-run-txd_lane_queue.ci formal-run-txd_lane_queue.cover`), and its 4-entry task in 459 s (`make formal-run-txd_lane_queue.prove`). `make formal-ci` passed its 14 tasks in the CI run of release 1.1.2. `make formal` passed all 15 of its proof and cover tasks on the release 1.1.2 tree, among them the 8-slot scheduler proof (k-induction, depth 12, 79 s of CPU), the L2 bank to 28 cycles (127 s), the lane queue prove task (264 s) and the MSHR wide task (86 s), on a machine shared with a coverage run. Each proof, its depth and its time are listed in the Proofs and models section of the verification document. Of the 41 deliberate test bugs of the mutant table, 34 are killed by their tests, 6 are proved equivalent with eqy (M10, M16, M23, M30, M32, M46), and 1 is waived with its reason (M05). M33, which ends a slot's retirement before its L2 sweep, is killed by `top_retire`, which times each retirement against the sweep and retires a slot twice. M49, which changes how an L1 parity error that finds every MSHR busy is handled, is killed by `cluster_l1_parity_busy`, which reads injected words while every MSHR is busy (see the Mutants section of the verification document). M38 and M42 send a thread that lost its bank or returned from a miss to the head of its lane's ready FIFO, and the ready-order check of `top_ready_order` fails on both. A FIFO with one source at its head starves no thread at the loads of the progress tests (the longest wait in `top_progress` grows from 132 to 209 cycles under M42), so the wait monitor alone does not catch them. M43 gives the oldest-first fallback the wrong slot and is killed by `top_starve_oldest`. M44 raises the 16-issue switch-out cap to 31, the most that the slot's issue count holds, and is killed by the slot model of `cluster_steer`. M45 removes the cap and is killed by the ready-wait check of `top_starve_long` (see Known issues).
 
 ## Known issues
 
