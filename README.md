@@ -150,7 +150,7 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Thread creation per cycle with work, context manager | 1.25 threads per cycle with work on one cluster, 1.27 on four (5,380 threads in 4,315 cycles with work, and 5,658 in 4,462) | 1 | unit | `make test ONLY="fcm_ctx_rate fcm_ctx_rate_four"` |
 | Match unit intake per offered cycle | 1.000 records taken per cycle with a record offered, also with every flow in one bank | 1 | unit | `make test ONLY="match_intake_rate match_one_bank"` |
 | Lookaside payload into the ingress, 200-cycle host memory | 56.7 bytes per cycle, at most 256 beats in flight | 31.25 | unit | `make test ONLY=dma_rate` |
-| Line, branch and cover-point coverage of `rtl/` in Verilator, both tops and the unit testbenches | 98.9% of the lines (2,551 of 2,580), 98.0% of the branches (1,492 of 1,522) and all 9 cover points of the test plan, over the 68 runs of `dv/coverage/tests.list` in one call, all passed; 8,199 s of wall time and 13,358 s of CPU on 3 cores of a shared machine. The call ran on the tree before the lanes' ready queues became first-in first-out and the L2 selected a response room by comparing port numbers, so `txd_lane_queue.sv` and `txd_l2.sv` are measured as they were then; `make coverage-ci` covers the present lane queue | 90%, 90% and every cover point | 1 cluster and unit | `make coverage COVERAGE_J=3` |
+| Line, branch and cover-point coverage of `rtl/` in Verilator, both tops and the unit testbenches | 98.2% of the lines (2,886 of 2,940), 95.5% of the branches (1,648 of 1,726) and all 9 cover points of the test plan, over the 72 runs of `dv/coverage/tests.list` in one call, all passed, with no assertion waived; 1,962 s for the runs on 5 cores of the release 1.1.2 tree, beside `make formal` | 90%, 90% and every cover point | 1 cluster and unit | `make coverage COVERAGE_J=5` |
 | Synthesis of the whole inline top, slow corner | worst setup slack -34 ps by the layout estimate, on the tree before the border registers moved (see Known issues); 3.12 mm2 (2.21 mm2 of it in 15,852 macros), 6.48 M cells, 1.25 M flops (232,369 per cluster), 22 minutes of CPU, 15.3 GB | 2,500 ps clock | full size | `make synth-txd_inline_top` (`syn/results_txd_inline_top.txt` holds the release run) |
 | Synthesis of the whole lookaside top, slow corner | worst setup slack -26 ps by the layout estimate (see Known issues); 3.15 mm2 (2.24 mm2 of it in 16,208 macros), 6.54 M cells, 1.24 M flops, 48 minutes of CPU, 15.1 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_lookaside_top.txt`) |
 | Synthesis of the reduced build in parts, for layout | 1,272,990 cells, 305,952 flops, 2,160 macros, 0.41 mm2; 510 s of CPU in 12 runs, 1.42 GB at most, with the L2 as one part, on the tree laid out below; on the release 1.1.2 RTL, with the L2 around its banks and each bank built for its own bank number, 1,399,781 cells, 316,305 flops and 2,304 macros in 20 runs, 340 s of CPU, 2.7 GB at most | none | reduced | `make pnr-synth-txd_inline_top` |
