@@ -410,7 +410,7 @@ The two window points are bound to the payload buffer's window ports, where a wi
 Results
 ~~~~~~~
 
-``make coverage COVERAGE_J=3`` passed in one call over the whole of ``dv/coverage/tests.list``, with the unit testbenches and both tops. It ran on the tree before the lanes' ready queues became first-in first-out and before the L2 selected a requester's response room by comparing port numbers, so the figures of ``txd_lane_queue.sv`` and ``txd_l2.sv`` are of those files as they were then. All 68 runs passed, and they reached the figures below. The call took 8,199 seconds of wall time and 13,358 seconds of CPU on a machine shared with other jobs at a load of 8 to 19. Six unit and top builds whose sources had not changed were reused from a call stopped just before it, and their 1,619 seconds of CPU are not in that figure.
+``make coverage COVERAGE_J=5`` passed in one call over the whole of ``dv/coverage/tests.list`` on the release 1.1.2 tree, with the unit testbenches and both tops. All 72 runs passed with no assertion waived, in 1,962 seconds of wall time for the builds and runs on five cores, beside a run of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -420,16 +420,16 @@ Results
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 98.9% (2,551 of 2,580)
+     - 98.2% (2,886 of 2,940)
      - 90%
    * - Branches of ``rtl/``
-     - 98.0% (1,492 of 1,522)
+     - 95.5% (1,648 of 1,726)
      - 90%
    * - Cover points of the test plan
      - 9 of 9
      - every one
 
-The longest run was ``la_oversize_desc``, with 2,154 seconds of CPU. ``la_cov_random`` passes in Verilator with the weighted fields of the traffic class drawn in ``pre_randomize()``. The rarest cover point is ``cp_commit_mid_segment``, reached once. The per-file figures and every point not reached are in ``build/coverage/report.txt``.
+``la_cov_random`` passes in Verilator with the weighted fields of the traffic class drawn in ``pre_randomize()``. The per-file figures and every point not reached are in ``build/coverage/report.txt``.
 
 ``dv/coverage/ci.list`` runs ``la_ctx_evict`` on the lookaside top with 64 contexts, so that the egress, DMA and page units of that top have data in ``make coverage-ci``, and so that a context is written back while its flow has a segment waiting (``cp_context_evicted_while_pending``).
 
