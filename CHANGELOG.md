@@ -1,5 +1,9 @@
 # Change log
 
+## 1.1.3 (2026-12-24)
+
+- The README, the verification document and the known-failing list say that the lookaside top meets the throughput target under the performance conditions of the specification and that the inline top misses it at two of three seeds of the target traffic. The dense trie-order tests fill each planted segment until 3.3% of its bytes are written, which puts 1.9% of the payload inside planted matches where the conditions give 1%, so their figures are given as figures for traffic beyond the conditions, not as a miss of the target. The RTL, the tests and the flows are unchanged.
+
 ## 1.1.2 (2026-12-24)
 
 - Every assertion that needs a past value inside a generate loop keeps its own history registers, so all of them run correctly in Verilator and the coverage flow has no assertion waiver left. The control unit tests are in the coverage lists.
