@@ -505,7 +505,7 @@ The targets are measured at full size (four clusters of 32 lanes, 1 MiB of L2, 8
 
 The traffic and memory are those of the Performance conditions section of the specification. The generator draws each segment's flow from 2,048 flows and its length evenly from 64 to 1,500 bytes, and plants whole rule strings so that the planted bytes stay at 1% of all bytes made. A segment takes as many strings as the bytes owed so far cover, and one more with a chance in proportion to what remains, and its strings never overlap. In the throughput tests each string is made from a rule drawn from every rule of the service class's groups, with a fresh byte for each class and wildcard every time it is planted. ``dfa_build.py`` writes the rules for this as lists of byte sets (``plant_rules.txt`` of the case), and a rule with alternatives or repeats gets several such lists. The utilization tests plant the case's 256 fixed match strings (``plants.txt``). The throughput groups are built by ``dv/tests/dfa_build.py`` from 960 content rules each (``dv/tests/cases/throughput.json``), and the builder refuses a group outside 31,000 to 34,000 states. At the end of the window each test prints the traffic made in it and fails when the planted bytes lie outside 0.9% to 1.1% of the window's bytes, when a segment lies outside 64 to 1,500 bytes, when the flows of the window are fewer than 95% of those expected from 2,048, or, for the throughput tests, when a group's state count in ``groups.txt`` lies outside the range.
 
-A second throughput traffic is built from ``dv/tests/cases/throughput_trie.json``. Each of its two groups takes rules whose lengths are drawn evenly from 8 to 64 bytes and whose bytes are drawn evenly from 42 characters (the letters in either case, the digits, space and ``./-_:``). One rule in ten has the digit class in the byte before its last, and one in twenty a one-byte wildcard there. Rules are added until their trie passes 30,600 nodes in group 0 and 30,100 in group 1, which gives 857 and 873 rules, 33,874 and 33,866 states and 43 byte classes. The states are numbered in the order that walking the rules, rule after rule, first reaches them, and the states that no such walk reaches (3,235 and 3,737, where a digit class or wildcard meets other rules) follow in breadth-first order. One in ten accepting states with a single rule has it in a list of one. All 64 profiles name both groups, and a flow draws its service class from all 64 at its start. The strings are planted into a random 30% of the segments, at random offsets where they may overlap. In ``top_throughput_trie`` and ``la_throughput_trie`` such a segment takes 3.3% of its bytes on average. Strings are written while the bytes still owed cover them, and one more with a chance of the bytes owed over its length, so 1% of all bytes are planted and the window check of the share applies. In the ``_dense`` tests each such segment is planted until 3.3% of its own bytes have been written. The last string overshoots that share, so about 1.9% of all bytes are planted, beyond the 1% of the performance conditions, and these tests print the share without checking it. The ``_dense_short`` tests measure a window of 16,000 cycles after 8,000 cycles of traffic. On the lookaside top these tests keep 400 descriptors posted and read the completion ring every 20 cycles, taking every record there before they write CQ_HEAD. Every throughput test prints the figures of each part of its window (5,000 cycles by default, 10,000 or 4,000 in these tests).
+A second throughput traffic is built from ``dv/tests/cases/throughput_trie.json``. Each of its two groups takes rules whose lengths are drawn evenly from 8 to 64 bytes and whose bytes are drawn evenly from 42 characters (the letters in either case, the digits, space and ``./-_:``). One rule in ten has the digit class in the byte before its last, and one in twenty a one-byte wildcard there. Rules are added until their trie passes 30,600 nodes in group 0 and 30,100 in group 1, which gives 857 and 873 rules, 33,874 and 33,866 states and 43 byte classes. The states are numbered in the order that walking the rules, rule after rule, first reaches them, and the states that no such walk reaches (3,235 and 3,737, where a digit class or wildcard meets other rules) follow in breadth-first order. One in ten accepting states with a single rule has it in a list of one. All 64 profiles name both groups, and a flow draws its service class from all 64 at its start. The strings are planted into a random 30% of the segments, at random offsets where they may overlap. In ``top_throughput_trie`` and ``la_throughput_trie`` such a segment takes 3.3% of its bytes on average. Strings are written while the bytes still owed cover them, and one more with a chance of the bytes owed over its length, so 1% of all bytes are planted and the window check of the share applies. In the ``_dense`` tests each such segment is planted until 3.3% of its own bytes have been written. The last string overshoots that share, so about 1.9% of all bytes are planted, which is beyond the 1% of the performance conditions. These tests print the share without checking it. The ``_dense_short`` tests measure a window of 16,000 cycles after 8,000 cycles of traffic. On the lookaside top these tests keep 400 descriptors posted and read the completion ring every 20 cycles, taking every record there before they write CQ_HEAD. Every throughput test prints the figures of each part of its window (5,000 cycles by default, 10,000 or 4,000 in these tests).
 
 Monitors bound through the full-size file lists (``dv/top/txd_acct_*.sv``) account for the window, and the test prints their figures below the counters:
 
@@ -522,7 +522,7 @@ Every target test fails when no segment is completed (a packet released on the i
 
 Both variants scan the same tables and the same traffic, and report the same figures. On the lookaside top the traffic is posted as descriptors to rings of 1,024 entries. The host memory model answers reads after 200 cycles at one beat a cycle with no stalls, the host returns completion entries every 16 records, and half of the payloads start at a random byte offset. There the payload held is counted from the DMA read of a payload line to the write of its segment record.
 
-The throughput figures below are from ``make test ONLY="top_throughput_full la_throughput_full top_throughput_full_seed51 top_throughput_full_seed52" TEST_TIMEOUT=5400`` on the present tree, with planted matches drawn from the whole rule set, and those of the trie-order traffic from ``make test J=4 ONLY="top_throughput_trie la_throughput_trie top_throughput_trie_dense_short la_throughput_trie_dense_short" TEST_TIMEOUT=5400`` and ``make test J=2 ONLY="top_throughput_trie_dense la_throughput_trie_dense" TEST_TIMEOUT=5400``. The other figures are from an earlier call of ``make test J=3 TEST_TIMEOUT=5400`` that named the six tests and the two full-size progress tests, on the build before the window prefetch. ``top_utilization_full``, ``top_utilization_mix_full`` and the two extra throughput seeds miss the target and are listed in ``dv/known_failing.list``. The four dense trie-order tests compare their figures with the throughput target and fail, and are listed there too, but their traffic lies beyond the performance conditions, so their figures are no miss of the target.
+The throughput figures below are from ``make test ONLY="top_throughput_full la_throughput_full top_throughput_full_seed51 top_throughput_full_seed52" TEST_TIMEOUT=5400`` on the present tree, with planted matches drawn from the whole rule set, and those of the trie-order traffic from ``make test J=4 ONLY="top_throughput_trie la_throughput_trie top_throughput_trie_dense_short la_throughput_trie_dense_short" TEST_TIMEOUT=5400`` and ``make test J=2 ONLY="top_throughput_trie_dense la_throughput_trie_dense" TEST_TIMEOUT=5400``. The other figures are from an earlier call of ``make test J=3 TEST_TIMEOUT=5400`` that named the six tests and the two full-size progress tests, on the build before the window prefetch. ``top_utilization_full``, ``top_utilization_mix_full`` and the two extra throughput seeds miss their targets. The four dense trie-order tests fail because they compare their figures with 62.5, a target that does not apply to their traffic. All of these tests are listed in ``dv/known_failing.list``.
 
 .. list-table:: Target figures, 100,000-cycle window at full size
    :header-rows: 1
@@ -545,10 +545,10 @@ The throughput figures below are from ``make test ONLY="top_throughput_full la_t
      - 62.5 (100 Gb/s)
    * - ``top_throughput_trie_dense``, ``la_throughput_trie_dense``
      - 43.81 and 46.21 useful steps per cycle, with 1.92% and 1.91% of the window's bytes planted
-     - none: beyond the performance conditions (compared with 62.5)
+     - none (the tests compare with 62.5)
    * - ``top_throughput_trie_dense_short``, ``la_throughput_trie_dense_short``
      - 50.72 and 55.29 useful steps per cycle in a window of 16,000 cycles after 8,000
-     - none: beyond the performance conditions (compared with 62.5)
+     - none (the tests compare with 62.5)
    * - ``top_utilization_full``
      - 69.3% of issue slots useful (88.74 steps per cycle)
      - 70%

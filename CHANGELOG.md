@@ -2,7 +2,9 @@
 
 ## 1.1.3 (2026-12-24)
 
-- The README, the verification document and the known-failing list say that the lookaside top meets the throughput target under the performance conditions of the specification and that the inline top misses it at two of three seeds of the target traffic. The dense trie-order tests fill each planted segment until 3.3% of its bytes are written, which puts 1.9% of the payload inside planted matches where the conditions give 1%, so their figures are given as figures for traffic beyond the conditions, not as a miss of the target. The RTL, the tests and the flows are unchanged.
+- The README documents the lookaside top as meeting the throughput target under the performance conditions of the specification, and the inline top as missing it at two of three seeds of the target traffic.
+- The dense trie-order tests fill each planted segment until 3.3% of its bytes are written, which puts 1.9% of the payload inside planted matches where the conditions give 1%. The README, the verification document and the reasons of the known-failing list give their figures for traffic beyond the conditions, where the throughput target does not apply.
+- The RTL, the tests and the flows are unchanged.
 
 ## 1.1.2 (2026-12-24)
 
@@ -10,7 +12,7 @@
 - The protocol models of the MSHRs let a wake be lost for want of room for its match record, after which the thread issues its step again.
 - `cluster_l1_parity_busy` reads words stored with wrong parity while every MSHR of the cluster is busy, and the cluster testbench checks every failed L1 read against a model of the stored parity and the conversion rules, so mutant M49 is killed and the parity rows run in `make mutants-ci`.
 - The synthesis of the reduced build for layout builds each L2 bank with its own bank number, so the joined gate-level netlist is equal to the RTL in every bank and `make gate-equiv` proves the L2 and each bank.
-- Throughput tests on a second traffic: groups of rules of even length over 42 characters with their states numbered in trie order, all 64 service classes, and plants in a random 30% of the segments, either at 1% of the payload or filling each planted segment until 3.3% of its bytes are written. Both tops miss the throughput target on the second form, and the README says so. The tests print the figures of each part of their window, and the lookaside host can keep a fixed number of descriptors posted and read the completion ring at a fixed period.
+- Throughput tests on a second traffic: groups of rules of even length over 42 characters with their states numbered in trie order, all 64 service classes, and plants in a random 30% of the segments, either at 1% of the payload or filling each planted segment until 3.3% of its bytes are written. The tests print the figures of each part of their window, and the lookaside host can keep a fixed number of descriptors posted and read the completion ring at a fixed period.
 
 ## 1.1.1 (2026-12-23)
 

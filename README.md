@@ -28,7 +28,7 @@ Texoma-DFA is a multithreaded DFA regular-expression scan engine for a 100 Gb/s 
 
 ## Release
 
-This is release 1.1.3 of Texoma-DFA (see `CHANGELOG.md`). It changes only what the documents say of the throughput target, and its RTL, tests and flows are those of release 1.1.2. Release 1.1.2 added throughput tests on a second traffic, built each L2 bank with its own bank number in the gate-level flow, killed the last surviving mutant, let a wake be lost in the MSHR protocol models, and made every assertion run correctly in Verilator, so the coverage runs need no assertion waiver. Its logic is that of release 1.1.1, and only assertion code changed in its RTL. Release 1.1.1 mended five defects of release 1.1: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Release 1.1 had added even parity on every on-chip RAM that holds a copy of the rule tables. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Under the performance conditions of the specification the lookaside top meets the throughput target, with 64.37 useful steps per cycle on the suite's breadth-first groups and 72.30 on groups numbered in trie order with 1% of the payload planted. The inline top gives 67.83 on the trie-order groups but misses the target at two of three seeds of the breadth-first groups, with 62.64, 62.48 and 62.13. When each planted segment of the trie-order traffic is filled until 3.3% of its bytes are written, 1.9% of the payload lies inside planted matches, which is beyond the 1% of the performance conditions. On that traffic the inline top gives 43.81 and the lookaside top 46.21, because the L1 MSHRs that wait on DRAM for the deep rows of the planted rules limit both. The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on the inline top at some seeds, lane utilization on the inline top (69.7% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
+This is release 1.1.3 of Texoma-DFA (see `CHANGELOG.md`). Its RTL, tests and flows are those of release 1.1.2, which added throughput tests on a second traffic, built each L2 bank with its own bank number in the gate-level flow, killed the last surviving mutant, let a wake be lost in the MSHR protocol models, and made every assertion run correctly in Verilator, so the coverage runs need no assertion waiver. Release 1.1.2 kept the logic of release 1.1.1 and changed only assertion code in the RTL. Release 1.1.1 mended five defects of release 1.1: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Release 1.1 had added even parity on every on-chip RAM that holds a copy of the rule tables. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Under the performance conditions of the specification the lookaside top meets the throughput target, with 64.37 useful steps per cycle on the target traffic and 72.30 on the trie-order groups with 1% of the payload planted, each measured at one seed. The inline top gives 67.83 on the trie-order groups and 62.64, 62.48 and 62.13 at three seeds of the target traffic. When each planted segment of the trie-order traffic is filled until 3.3% of its bytes are written, 1.9% of the payload lies inside planted matches, which is beyond the 1% of the conditions. On that traffic the L1 MSHRs that wait on DRAM for the deep rows of the planted rules limit the inline top to 43.81 and the lookaside top to 46.21. The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on the inline top at two of three seeds, lane utilization on the inline top (69.7% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
 
 ## Features
 
@@ -130,14 +130,14 @@ A unit too large for one layout is split along its own hierarchy. Its blocks are
 
 ## Results
 
-Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The planted matches are whole rules drawn from all 1,920 rules of the two groups, with fresh bytes for each class or wildcard of a rule every time it is planted. A second throughput traffic (`*_throughput_trie`) has groups of 857 and 873 rules of 8 to 64 bytes drawn evenly over 42 characters (33,874 and 33,866 states in 43 byte classes), numbered in the order that walking the rules first reaches them, with the plants in a random 30% of the segments. Its `_dense` tests fill each planted segment until 3.3% of its bytes are written, which plants 1.9% of the payload, so that traffic lies beyond the performance conditions (see Known issues). The verification document describes both traffics. The throughput figures were measured on the present tree. The inline top's full-size lane utilization and progress figures were also measured on the present tree. The lookaside top's full-size utilization and progress figures were also measured on the present tree, except the utilization with 8 groups mixed, which was measured on the build with the window prefetch, before the registers at the pipeline border, the table memory parity and the mends of release 1.1.1 were merged into it.
+Each figure was measured by the make target named beside it. The target traffic is the one the performance conditions of the specification state: two groups per flow from content rules of 8 to 64 bytes (32,634 and 33,393 states), 2,048 active flows, segments of 64 to 1,500 bytes and 1% of the bytes inside planted matches. The planted matches are whole rules drawn from all 1,920 rules of the two groups, with fresh bytes for each class or wildcard of a rule every time it is planted. A second throughput traffic (`*_throughput_trie`) has groups of 857 and 873 rules of 8 to 64 bytes drawn evenly over 42 characters (33,874 and 33,866 states in 43 byte classes), numbered in the order that walking the rules first reaches them, with the plants in a random 30% of the segments. Its `_dense` tests fill each planted segment until 3.3% of its bytes are written, which plants 1.9% of the payload, beyond the 1% of the performance conditions (see Known issues). The verification document describes both traffics. The throughput figures were measured on the present tree. The inline top's full-size lane utilization and progress figures were also measured on the present tree. The lookaside top's full-size utilization and progress figures were also measured on the present tree, except the utilization with 8 groups mixed, which was measured on the build with the window prefetch, before the registers at the pipeline border, the table memory parity and the mends of release 1.1.1 were merged into it.
 
 | Figure | Result | Target | Build | Measured by |
 |---|---|---|---|---|
 | Throughput, 32K-state groups, 200-cycle DRAM | 62.64 useful steps per cycle (100.2 Gb/s), 1,829 distinct rules planted; 62.48 and 62.13 on two more seeds (see Known issues) | 62.5 steps per cycle | full size | `make test ONLY="top_throughput_full top_throughput_full_seed51 top_throughput_full_seed52" TEST_TIMEOUT=5400` |
 | Throughput on the lookaside top, 200-cycle host memory | 64.37 useful steps per cycle (103.0 Gb/s), 1,885 distinct rules planted, 930 s of CPU | 62.5 steps per cycle | full size | `make test ONLY=la_throughput_full TEST_TIMEOUT=5400` |
 | Throughput, trie-order groups, 1% of the payload planted in 30% of the segments | 67.83 useful steps per cycle on the inline top and 72.30 on the lookaside top | 62.5 steps per cycle | full size | `make test ONLY="top_throughput_trie la_throughput_trie" TEST_TIMEOUT=5400` |
-| Throughput, trie-order groups, each planted segment filled until 3.3% of its bytes are written (1.92% and 1.91% of the payload planted, beyond the performance conditions) | 43.81 useful steps per cycle on the inline top and 46.21 on the lookaside top, and 50.72 and 55.29 in a window of 16,000 cycles after 8,000 (see Known issues) | none: the traffic lies beyond the performance conditions (the tests compare with 62.5) | full size | `make test ONLY="top_throughput_trie_dense la_throughput_trie_dense top_throughput_trie_dense_short la_throughput_trie_dense_short" TEST_TIMEOUT=5400` |
+| Throughput, trie-order groups, each planted segment filled until 3.3% of its bytes are written (1.92% and 1.91% of the payload planted, beyond the performance conditions) | 43.81 useful steps per cycle on the inline top and 46.21 on the lookaside top, and 50.72 and 55.29 in a window of 16,000 cycles after 8,000 (see Known issues) | none (the tests compare with 62.5 steps per cycle) | full size | `make test ONLY="top_throughput_trie_dense la_throughput_trie_dense top_throughput_trie_dense_short la_throughput_trie_dense_short" TEST_TIMEOUT=5400` |
 | Lane utilization, regex tables that fit in L1 | 69.7% of issue slots useful (89.15 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_full TEST_TIMEOUT=5400` |
 | The same with 8 groups mixed | 69.8% (89.34 steps per cycle) | 70% | full size | `make test ONLY=top_utilization_mix_full TEST_TIMEOUT=5400` |
 | Lane utilization on the lookaside top | 73.6% of issue slots useful (94.18 steps per cycle), and 73.6% with 8 groups mixed (94.24 steps per cycle, payload in at 50.05 bytes per cycle) | 70% | full size | `make test ONLY="la_utilization_full la_utilization_mix_full" TEST_TIMEOUT=5400` |
@@ -185,8 +185,8 @@ The progress tests time every thread from the cycle it enters its lane's ready F
 
 Each line is a test that fails, a target that is missed or a feature that is not built yet.
 
-- The inline top misses the throughput target at two of three seeds of the target traffic: `top_throughput_full` gives 62.64 useful steps per cycle, `top_throughput_full_seed51` 62.48 and `top_throughput_full_seed52` 62.13, against 62.5, so it has no margin there. Of the slots of the inline run at seed 50, 23.5% are empty because the lane's thread is in another warp and 11.6% lose a bank, and 17.5% of the L2 lookups miss. In a diagnostic run outside the make targets, with a monitor on the transition pipeline, the L1 steps that lost on `top_throughput_full_seed52` were 46% misses held for want of a free MSHR, 37% misses that lost the cluster's one MSHR allocation of the cycle or found both ways of their set pending, and 17% bank conflicts. On the trie-order groups with 1% of the payload planted the inline top gives 67.83 (`top_throughput_trie`). The lookaside top meets the target under the performance conditions, with 64.37 (`la_throughput_full`) and 72.30 (`la_throughput_trie`). The two extra seeds are in `dv/known_failing.list`.
-- The four dense trie-order tests fail, and their traffic lies beyond the performance conditions of the specification, so their figures are no miss of the throughput target. Each planted segment is filled until 3.3% of its bytes are written, and the last string planted into a segment overshoots that share, so the traffic puts 1.92% of the payload inside planted matches on the inline top and 1.91% on the lookaside top, where the conditions give 1%. The tests compare their figures with 62.5 useful steps per cycle: `top_throughput_trie_dense` gives 43.81 and `la_throughput_trie_dense` 46.21, and in a window of 16,000 cycles after 8,000 `top_throughput_trie_dense_short` and `la_throughput_trie_dense_short` give 50.72 and 55.29, falling from 56.55 to 44.86 and from 60.99 to 47.96 over the four parts of the window. Each useful step then takes 0.010 L1 MSHRs that are answered from DRAM, against 0.005 with 1% planted, and each of them is held for 230 cycles, while the 0.024 MSHRs per step that the L2 answers are held for 14. The 32 MSHRs of a cluster are open 30.1 on average and none is free in 56% of the cycles, so the 128 MSHRs of the block allow at most about 48.5 useful steps per cycle on this traffic. At 62.5 useful steps per cycle and 200 cycles of DRAM latency they allow at most about 0.0074 MSHRs answered from DRAM per useful step. In the diagnostic run named above, the L1 steps that lost on `top_throughput_trie_dense_short` were 55% misses held for want of a free MSHR, 31% misses that lost the cluster's one MSHR allocation of the cycle or found both ways of their set pending, and 14% bank conflicts. The four tests stay in the suite and are in `dv/known_failing.list`.
+- The inline top misses the throughput target of 62.5 useful steps per cycle at two of three seeds of the target traffic. `top_throughput_full` gives 62.64, `top_throughput_full_seed51` 62.48 and `top_throughput_full_seed52` 62.13. Of the slots of the inline run at seed 50, 23.5% are empty because the lane's thread is in another warp and 11.6% lose a bank, and 17.5% of the L2 lookups miss. In a diagnostic run outside the make targets, with a monitor on the transition pipeline, the L1 steps that lost on `top_throughput_full_seed52` were 46% misses held for want of a free MSHR, 37% misses that lost the cluster's one MSHR allocation of the cycle or found both ways of their set pending, and 17% bank conflicts. The two extra seeds are listed in `dv/known_failing.list`.
+- The four dense trie-order tests fail because they compare their figures with 62.5 useful steps per cycle, but their traffic lies beyond the performance conditions of the specification, so the throughput target does not apply to them. Each planted segment is filled until 3.3% of its bytes are written, and the last string planted into a segment overshoots that share. The traffic therefore puts 1.92% of the payload inside planted matches on the inline top and 1.91% on the lookaside top, where the conditions give 1%. `top_throughput_trie_dense` gives 43.81 and `la_throughput_trie_dense` 46.21, and in a window of 16,000 cycles after 8,000 `top_throughput_trie_dense_short` and `la_throughput_trie_dense_short` give 50.72 and 55.29, falling from 56.55 to 44.86 and from 60.99 to 47.96 over the four parts of the window. Each useful step then takes 0.010 L1 MSHRs that are answered from DRAM, against 0.005 with 1% planted, and each of them is held for 230 cycles, while the 0.024 MSHRs per step that the L2 answers are held for 14. The 32 MSHRs of a cluster are open 30.1 on average and none is free in 56% of the cycles, so at the MSHR demand and hold times of the 100,000-cycle window the 128 MSHRs of the block allow at most about 48.5 useful steps per cycle. At 62.5 useful steps per cycle and 200 cycles of DRAM latency they allow at most about 0.0074 MSHRs answered from DRAM per useful step. In a diagnostic run of the same kind, outside the make targets and with a monitor on the transition pipeline, the L1 steps that lost on `top_throughput_trie_dense_short` were 55% misses held for want of a free MSHR, 31% misses that lost the cluster's one MSHR allocation of the cycle or found both ways of their set pending, and 14% bank conflicts. The four tests are listed in `dv/known_failing.list`.
 - The L1 set of a line is bit 2 to bit 0 of its line address. A row of 33 to 64 entries spans four lines, so those bits are one bit of the state and the class part, and the lines of classes 0 to 15, where most random bytes fall, use two of the eight sets of each bank. In a trial outside the make targets with the set taken from bits 8 to 6 instead, `top_throughput_trie_dense_short` gave 55.50 useful steps per cycle in place of 50.72, with 16% fewer L1 misses, and `top_throughput_full_seed52` gave 62.11 in place of 62.13. The set function of the L1 is not changed.
 - Lane utilization is missed on the inline top: `top_utilization_full` gives 69.7% of the issue slots useful against 70%, and `top_utilization_mix_full` gives 69.8%, on the present tree. On the build with the window prefetch they gave 69.8% and 69.9%, and the prefetch had raised them from 69.3% and 69.0%. Both runs fetch 5.6 windows per cycle, one per 16 steps, and most window ends still wait for their window before a port takes its request, so the figure is bound by how many window requests the payload buffer takes from the eight window ports (70.5% of the port cycles, with a request offered in every one), and not by the warp scheduler. With 6.4 threads resident per lane and the payload buffer full, 16% of the slots are empty because the lane's thread is in another warp. A trial outside the make targets in which a window that a stream blocks no longer blocks the windows ranked below it gave 69.7% again, with the window ports taking a request in 70.3% of their cycles, so the conflicts between windows are not what binds. More window ports, or more window bandwidth per port, is the next step, and it lies in the payload buffer and the window fetch ports.
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
