@@ -113,22 +113,23 @@ synth-unit-%:
 	export SYNTH_KEEP_APART='$(SYNTH_UNIT_APART_$*)'; $(call SYNTH,$*,$(FLIST_txd_inline_top),$(BUILD)/synth/unit/$*,$(SYNTH_UNIT_KEEP_$*))
 	$(call SYNTH_SUMMARY,$*,$(BUILD)/synth/unit/$*,$(SYNTH_UNIT_KEEP_$*),make synth-unit-$*,$(BUILD)/synth/unit/$*.txt)
 
-# Lay out the reduced build (syn/layout.f) as one design: synthesis of the
-# top in parts, the stock flow on ASAP7 from syn/config.mk and syn/txd.sdc with
-# the macros placed by the flow, the equivalence check of the routed netlist,
-# then its figures. Each step is also a target of its own (pnr-synth-TOP,
-# pnr-layout-TOP, pnr-equiv-TOP, pnr-report-TOP).
+# Lay out the reduced builds (syn/layout.f, syn/layout_lookaside.f) unit by
+# unit, because the whole block is past the size of one layout: each unit is
+# synthesized alone, laid out by the stock flow on ASAP7 from syn/config.mk and
+# syn/txd.sdc with the macros placed by the flow, its routed netlist proved
+# equal to its RTL, and its figures checked (make pnr-txd_l2, or the steps
+# pnr-synth-UNIT, pnr-layout-UNIT, pnr-equiv-UNIT and pnr-report-UNIT). The
+# leaf units and blocks run first, longest first and PNR_J at a time, then the
+# units split into blocks. A unit that misses fails the target, and the others still run.
 PNR_FLIST ?= syn/layout.f
 PNR_TOP ?= txd_inline_top
 PNR := $(BUILD)/pnr
-pnr: pnr-$(PNR_TOP)
-
-# The same for each unit of the reduced build alone (make pnr-units, or one
-# unit as make pnr-txd_l2). A unit that misses fails its target, and the
-# others still run.
-PNR_UNITS ?= txd_axi_master txd_egress_inline txd_ctrl txd_ingress txd_payload_buf txd_fcm \
-  txd_match txd_opcoll txd_xpipe txd_cluster $(PNR_BANK_PARTS) txd_l2 txd_dma \
-  txd_egress_lookaside txd_page_free
+PNR_J ?= 2
+PNR_UNITS ?= txd_xpipe txd_match txd_ctrl txd_fcm txd_payload_buf txd_ingress txd_axi_master \
+  txd_egress_inline txd_opcoll $(PNR_BANK_PARTS) txd_dma txd_egress_lookaside txd_page_free \
+  txd_cluster txd_l2
+PNR_SPLIT = $(foreach u,$(PNR_UNITS),$(if $(PNR_BLOCKS_$(u)),$(u)))
+pnr: pnr-units
 
 # The L2 gives each bank its number (BANK), which its parity injection match
 # and error reports hold, so the bank is built once for each number, as the
@@ -153,7 +154,12 @@ PNR_FLIST_txd_dma ?= $(PNR_FLIST_LOOKASIDE)
 PNR_FLIST_txd_egress_lookaside ?= $(PNR_FLIST_LOOKASIDE)
 PNR_FLIST_txd_page_free ?= $(PNR_FLIST_LOOKASIDE)
 pnr-units:
-	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
+	@rc=0; $(MAKE) --no-print-directory -k -j $(PNR_J) \
+	  $(addprefix pnr-,$(filter-out $(PNR_SPLIT),$(PNR_UNITS))) || rc=1; \
+	$(MAKE) --no-print-directory -k -j $(PNR_J) $(addprefix pnr-,$(PNR_SPLIT)) || rc=1; \
+	failed=; for u in $(PNR_UNITS); do test -f $(PNR)/$$u/passed || failed="$$failed $$u"; done; \
+	echo "pnr: $(words $(PNR_UNITS)) units, failed:$${failed:- none}"; \
+	test $$rc -eq 0 && test -z "$$failed"
 
 # A unit past the size of one layout is split along its own hierarchy. Its
 # blocks are laid out first as units of their own, and the unit is then
@@ -167,6 +173,7 @@ export LAYOUT_BLOCK_UNITS = $(PNR_ALL_BLOCKS)
 pnr_abstract = $(PNR)/$(1)/flow/results/asap7/$(1)/base/$(1).lef
 
 pnr-%:
+	@rm -f $(PNR)/$*/passed
 	@$(foreach b,$(PNR_BLOCKS_$*),test -f $(call pnr_abstract,$(b)) \
 	  || $(MAKE) --no-print-directory pnr-$(b) || test -f $(call pnr_abstract,$(b)) || exit 1;)
 	@$(MAKE) --no-print-directory pnr-synth-$*
@@ -174,6 +181,7 @@ pnr-%:
 	$(if $(filter $*,$(PNR_ALL_BLOCKS)),@$(MAKE) --no-print-directory pnr-abstract-$*)
 	@$(MAKE) --no-print-directory pnr-equiv-$*
 	@$(MAKE) --no-print-directory pnr-report-$*
+	@touch $(PNR)/$*/passed
 
 # Write the abstract of a block from its routed layout, whether or not the
 # block meets its own checks, so that its parent shows its own figures
@@ -290,9 +298,10 @@ pnr-report-%:
 	$(PYTHON) syn/layout_report.py --unit $* --work $(PNR)/$*/flow \
 	  --synth $(if $(PNR_PARTS_$*),$(PNR)/glue/$* $(addprefix $(PNR)/parts/,$(PNR_PARTS_$*)),$(PNR)/$*/synth)
 
-# Lay out the whole reduced block once more with the remedies of its global
-# route (LAYOUT_ROUTABLE in syn/config.mk), from the joined netlist of make
-# pnr, into a folder of its own. It needs over 10 GB of memory.
+# Lay out the whole reduced block as one design, a trial outside make pnr:
+# the joined netlist of pnr-synth-txd_inline_top, with the lightened settings
+# of syn/config.mk and the remedies of its global route (LAYOUT_ROUTABLE),
+# into a folder of its own. It needs over 10 GB of memory.
 pnr-whole: export LAYOUT_ROUTABLE = 1
 pnr-whole:
 	@test -f $(PNR)/$(PNR_TOP)/synth/netlist.v || $(MAKE) --no-print-directory pnr-synth-$(PNR_TOP)
