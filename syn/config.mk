@@ -47,6 +47,28 @@ export MAX_ROUTING_LAYER = M6
 export IO_PLACER_V = M5
 endif
 
+# An L2 bank takes its memory pins on the edge that faces the die edge of the
+# L2 and every other pin on the edge that faces the L2's channel. Even banks
+# stand below the channel, odd banks above it.
+LAYOUT_L2_BANKS = $(addprefix txd_l2_bank_,0 1 2 3 4 5 6 7)
+ifneq ($(filter $(LAYOUT_UNIT),$(LAYOUT_L2_BANKS)),)
+export IO_CONSTRAINTS = $(LAYOUT_ROOT)/syn/layout_bank_pins.tcl
+export LAYOUT_BANK_OUTER_EDGE = $(if $(filter %0 %2 %4 %6,$(LAYOUT_UNIT)),bottom,top)
+endif
+
+# The L2 places its banks in two rows of four with a channel of about 160 um
+# between them for its queues and crossbar (syn/layout_l2_banks.tcl). The die
+# is sized for banks of 175 um square. The channel must carry the response
+# buses of all eight banks to the crossbar on M2 to M6, so the L2's own cells
+# are spread thinner than elsewhere.
+ifeq ($(LAYOUT_UNIT),txd_l2)
+export MACRO_PLACEMENT_TCL = $(LAYOUT_ROOT)/syn/layout_l2_banks.tcl
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 806 560
+export CORE_AREA = 2 2 804 558
+export PLACE_DENSITY = 0.35
+endif
+
 # The whole top is lightened to fit the memory of one machine. LAYOUT_LIGHT=1
 # gives a unit the same settings.
 LAYOUT_LIGHT ?= $(if $(filter txd_inline_top,$(LAYOUT_UNIT)),1,0)
