@@ -170,6 +170,8 @@ module txd_l2_bank
   logic [WAYS-1:0] tag_en;
   logic tag_we;
   set_t tag_addr;
+  set_t tag_waddr;
+  logic [WAYS-1:0] tag_wen;
   tag_entry_t tag_wdata;
   logic [WAYS-1:0] way_hit;
   logic [WAYS-1:0] way_used;
@@ -441,34 +443,36 @@ module txd_l2_bank
     end
   end
 
-  // Drive the tag port: the reset walk, a stage 2 write or a stage 0 read
+  // Choose the tag write: the reset walk or a stage 2 write
   always_comb begin
     tag_we = 1'b1;
-    tag_addr = set_of(s0.line);
+    tag_waddr = clear_set_r;
     tag_wdata = '0;
-    tag_en = '0;
+    tag_wen = '0;
     if (!init_done_r) begin
-      tag_addr = init_set_r;
-      tag_en   = '1;
+      tag_waddr = init_set_r;
+      tag_wen   = '1;
     end else if (install_write) begin
-      tag_addr  = set_of(s2_r.line);
+      tag_waddr = set_of(s2_r.line);
       tag_wdata = '{valid: 1'b1, slot: s2_r.slot, tag: tag_of(s2_r.line)};
       for (int w = 0; w < WAYS; w++) begin
-        tag_en[w] = fill_cache && s2_r.way == way_t'(w);
+        tag_wen[w] = fill_cache && s2_r.way == way_t'(w);
       end
     end else if (walk_write) begin
-      tag_addr = set_of(s2_r.line);
-      tag_en   = s2_r.clear & ~walk_keep;
+      tag_waddr = set_of(s2_r.line);
+      tag_wen   = s2_r.clear & ~walk_keep;
     end else if (clear_r) begin
-      tag_addr = clear_set_r;
       for (int w = 0; w < WAYS; w++) begin
-        tag_en[w] = clear_way_r == way_t'(w);
+        tag_wen[w] = clear_way_r == way_t'(w);
       end
     end else begin
       tag_we = 1'b0;
-      tag_en = {WAYS{s0.valid && s0.kind != OP_ANSWER}};
     end
   end
+
+  // Drive the tag port with that write, or else a stage 0 read
+  assign tag_addr = tag_we ? tag_waddr : set_of(s0.line);
+  assign tag_en = tag_we ? tag_wen : {WAYS{s0.valid && s0.kind != OP_ANSWER}};
 
   // Store wrong parity in the next write of the word that an armed
   // injection names
@@ -478,7 +482,7 @@ module txd_l2_bank
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       inject_tag[w] = inject_armed && i_par_inject.word.kind == PAR_L2_TAG && tag_we &&
-          tag_en[w] && i_par_inject.word.index == PAR_INDEX_W'({tag_addr, way_t'(w)});
+          tag_wen[w] && i_par_inject.word.index == PAR_INDEX_W'({tag_waddr, way_t'(w)});
     end
     for (int e = 0; e < LINE_WORDS; e++) begin
       inject_data[e] = inject_armed && i_par_inject.word.kind == PAR_L2_DATA && data_en &&
