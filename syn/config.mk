@@ -56,6 +56,13 @@ export IO_CONSTRAINTS = $(LAYOUT_ROOT)/syn/layout_bank_pins.tcl
 export LAYOUT_BANK_OUTER_EDGE = $(if $(filter %0 %2 %4 %6,$(LAYOUT_UNIT)),bottom,top)
 endif
 
+# Repair setup of each L2 bank to 1,100 ps above zero. In the L2 the bank's
+# clock pin is some 400 ps late, its ports reach the L2's ports across the
+# die, and its inputs from the L2's ports carry chains of hold buffers, so
+# the paths between the bank's ports and its registers, and those through
+# the bank from port to port, need that much of the period left over.
+$(foreach bank,$(LAYOUT_L2_BANKS),$(eval LAYOUT_SETUP_MARGIN_$(bank) = 1100))
+
 # The L2 places its banks in two rows of four with a channel of about 160 um
 # between them for its queues and crossbar (syn/layout_l2_banks.tcl). The die
 # is sized for banks of 175 um square. The channel must carry the response
@@ -67,6 +74,21 @@ export CORE_UTILIZATION =
 export DIE_AREA = 0 0 806 560
 export CORE_AREA = 2 2 804 558
 export PLACE_DENSITY = 0.35
+
+# Put the request credits beside their banks and the shared pins in the
+# middle of the die edges (syn/layout_l2_pins.tcl)
+export IO_CONSTRAINTS = $(LAYOUT_ROOT)/syn/layout_l2_pins.tcl
+
+# Balance the bank clock pins with the L2's own registers, within 100 ps.
+# Left to itself the tree delays the L2's registers by the bank's own tree
+# and spends skew on late inputs, which left the request queues 700 ps
+# behind the clock port and gave their inputs hold chains that broke setup.
+export CTS_ARGS = -no_insertion_delay -max_skew 100
+
+# Let hold repair add up to 70% of the cells as buffers
+# (syn/layout_l2_hold.tcl)
+export LAYOUT_HOLD_BUFFER_PERCENT = 70
+export POST_CTS_TCL = $(LAYOUT_ROOT)/syn/layout_l2_hold.tcl
 endif
 
 # The whole top is lightened to fit the memory of one machine. LAYOUT_LIGHT=1
