@@ -153,6 +153,13 @@ export SETUP_SLACK_MARGIN ?= $(or $(LAYOUT_SETUP_MARGIN_$(LAYOUT_UNIT)),0)
 # routed wires.
 LAYOUT_SETUP_MARGIN_txd_match = 50
 
+# Every pin of the operand collector on its right side, to face the pipeline
+# in the cluster. The pins are constrained at the floorplan, so that the macro
+# placer keeps that side clear.
+ifeq ($(LAYOUT_UNIT),txd_opcoll)
+export IO_CONSTRAINTS = $(LAYOUT_ROOT)/syn/layout_pins_opcoll.tcl
+endif
+
 # Per-corner slacks and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/layout_checks.tcl
 
