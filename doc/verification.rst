@@ -154,7 +154,7 @@ The interface has no register that reads the free page count, so the page tests 
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-``make gate`` checks the netlist of the reduced build of ``syn/layout.f`` (one cluster of 8 lanes, a 128 KiB L2, 256 pages, 256 contexts and a pending-flow table of 512 entries), the netlist that ``make pnr`` lays out. Each unit of the top is synthesized alone, the cluster around its operand collector and transition pipeline, the L2 around its eight banks, and the top's glue around the units, and the netlists are joined in ``build/gate/txd_inline_top.v``. The bank takes its bank number as the parameter ``BANK``, which its parity injection match and error reports hold, so it is synthesized once for each number, as the parts ``txd_l2_bank_0`` to ``txd_l2_bank_7``, each with the 2-bit port index of the reduced build's three L2 requesters (``PORT_W=2``). The L2 is synthesized with its banks as black boxes named by their parameters, as the reference of its equivalence check names them, and the joined netlist places bank *b* as the part built for it. The join fails when a bank has no part or a part is not placed.
+``make gate`` checks the netlist of the reduced build of ``syn/layout.f`` (one cluster of 8 lanes, a 128 KiB L2, 256 pages, 256 contexts and a pending-flow table of 512 entries), the netlist that ``make pnr-whole`` lays out as one design. ``make pnr`` lays out the same build unit by unit, and proves each routed unit equal to its RTL. Each unit of the top is synthesized alone, the cluster around its operand collector and transition pipeline, the L2 around its eight banks, and the top's glue around the units, and the netlists are joined in ``build/gate/txd_inline_top.v``. The bank takes its bank number as the parameter ``BANK``, which its parity injection match and error reports hold, so it is synthesized once for each number, as the parts ``txd_l2_bank_0`` to ``txd_l2_bank_7``, each with the 2-bit port index of the reduced build's three L2 requesters (``PORT_W=2``). The L2 is synthesized with its banks as black boxes named by their parameters, as the reference of its equivalence check names them, and the joined netlist places bank *b* as the part built for it. The join fails when a bank has no part or a part is not placed.
 
 ``make gate-equiv`` proves each part equal to its RTL, with the parts below it as black boxes on both sides, so the glue of about 160 cells between the units and the L2's queues and crossbars around its banks are checked too. Each part also has a target of its own, such as ``make gate-equiv-txd_l2_bank_3`` or ``make gate-equiv-glue``. A bank's netlist checked against the reference of another bank number is refused, so the check tells the banks apart. The L2 picks the response room of a requester by comparing the port index that a bank returns with each requester's number, so an index past the last requester reads no room. A bank never returns such an index, but with the banks as black boxes the checker cannot know that, and when the L2 read the room by indexing, which leaves the value open past the last requester, its proof ended without an answer (no relation between the registers found, 1,529 s, 2.1 GB).
 
@@ -162,7 +162,7 @@ Gate-level runs
 
 The last run of ``make gate`` was on the netlist that ``make pnr-synth-txd_inline_top`` builds from the present RTL, apart from the L2's selection of the response room, which changed after it. It ran on two cores with ``GATE_J=1`` and ``EQUIV_THREADS=2`` and passed in 46 minutes, with every control output known from the first edge after reset. After that change the L2 part was synthesized and proved again (``make gate-equiv-txd_l2``), the other parts and the glue being unchanged, and ``make gate-sim GATE_J=1`` was rerun on the joined netlist of 1,272,526 cells with 305,952 flops and 2,160 macros. Its three tests passed, one at a time, in 63, 253 and 620 seconds (1,036 seconds of CPU). The proofs ran one after another, with the figures of the table below.
 
-On the release 1.1.2 RTL, ``make pnr-synth-txd_inline_top PNR_SYNTH_J=2`` built the glue and the 19 parts in 20 runs (340 s of CPU, 2.7 GB at most) into a joined netlist of 1,399,781 cells, 316,305 flops and 2,304 macros, with the operand collector counted eight times. ``make gate-equiv`` proved the glue and 18 of the 19 parts: ``txd_l2`` (106,391 cells) in 46 s, each bank (29,214 to 29,606 cells, 7,740 flops, 33 macros) in 11 to 13 s, ``txd_cluster`` in 90 s, ``txd_match`` in 101 s, ``txd_ctrl`` in 63 s, ``txd_fcm`` in 48 s and the others in 5 to 19 s. ``txd_xpipe`` got no answer after 1,783 s (3,097 s of CPU, 6.62 GB), with bit 39 of ``o_par_l1_report`` undecided and no difference found, so the target fails. ``make gate-sim`` passed its three tests on that netlist in 37, 265 and 574 s. The table gives the earlier run.
+On the release 1.1.2 RTL, ``make pnr-synth-txd_inline_top PNR_SYNTH_J=2`` built the glue and the 19 parts in 20 runs (340 s of CPU, 2.7 GB at most) into a joined netlist of 1,399,781 cells, 316,305 flops and 2,304 macros, with the operand collector counted eight times. ``make gate-equiv`` proved the glue and 18 of the 19 parts: ``txd_l2`` (106,391 cells) in 46 s, each bank (29,214 to 29,606 cells, 7,740 flops, 33 macros) in 11 to 13 s, ``txd_cluster`` in 90 s, ``txd_match`` in 101 s, ``txd_ctrl`` in 63 s, ``txd_fcm`` in 48 s and the others in 5 to 19 s. ``txd_xpipe`` got no answer after 1,783 s (3,097 s of CPU, 6.62 GB), with bit 39 of ``o_par_l1_report`` undecided and no difference found, so the target fails. ``make gate-sim`` passed its three tests on that netlist in 37, 265 and 574 s. The table gives the earlier run. In release 1.1.4 the L2 bank chooses its tag write apart from its stage 0 read. ``make gate`` was not run again after that change; each bank's routed netlist from the new RTL was proved equal to the bank of its own number by ``make pnr-txd_l2_bank_0`` to ``make pnr-txd_l2_bank_7``.
 
 .. list-table::
    :header-rows: 1

@@ -1,5 +1,13 @@
 # Change log
 
+## 1.1.4 (2027-01-03)
+
+- `make pnr` lays out the reduced builds unit by unit: every unit of both reduced builds, the blocks of a split unit before it, two at a time, and it names the units that fail. It no longer lays out the whole block as one design, which `make pnr-whole` still tries outside it.
+- The L2 is laid out around its eight banks: the banks stand in two rows around a channel for the L2's queues and crossbar, with their pins on the edges that face the channel and the die edge, the clock tree balances the banks' clock pins with the L2's own registers, hold is repaired again with a higher buffer cap, and each bank repairs setup with a margin. Each bank and the L2 pass their layout checks and equivalence checks.
+- The L2 bank chooses its tag write apart from its stage 0 read, so that the read address and enables pass one multiplexer after the write decision. Its behaviour at its ports is unchanged, and the mutant table's lines for M50 and M52 follow the move.
+- The operand collector takes every pin on the side that faces the transition pipeline.
+- The transition pipeline does not route as a block of the cluster, and its equivalence check gets no answer, so it and the cluster fail `make pnr` (listed in the README).
+
 ## 1.1.3 (2026-12-24)
 
 - The README documents the lookaside top as meeting the throughput target under the performance conditions of the specification, and the inline top as missing it at two of three seeds of the target traffic.

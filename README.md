@@ -28,7 +28,7 @@ Texoma-DFA is a multithreaded DFA regular-expression scan engine for a 100 Gb/s 
 
 ## Release
 
-This is release 1.1.3 of Texoma-DFA (see `CHANGELOG.md`). Its RTL, tests and flows are those of release 1.1.2, which added throughput tests on a second traffic, built each L2 bank with its own bank number in the gate-level flow, killed the last surviving mutant, let a wake be lost in the MSHR protocol models, and made every assertion run correctly in Verilator, so the coverage runs need no assertion waiver. Release 1.1.2 kept the logic of release 1.1.1 and changed only assertion code in the RTL. Release 1.1.1 mended five defects of release 1.1: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Release 1.1 had added even parity on every on-chip RAM that holds a copy of the rule tables. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Under the performance conditions of the specification the lookaside top meets the throughput target, with 64.37 useful steps per cycle on the target traffic and 72.30 on the trie-order groups with 1% of the payload planted, each measured at one seed. The inline top gives 67.83 on the trie-order groups and 62.64, 62.48 and 62.13 at three seeds of the target traffic. When each planted segment of the trie-order traffic is filled until 3.3% of its bytes are written, 1.9% of the payload lies inside planted matches, which is beyond the 1% of the conditions. On that traffic the L1 MSHRs that wait on DRAM for the deep rows of the planted rules limit the inline top to 43.81 and the lookaside top to 46.21. The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on the inline top at two of three seeds, lane utilization on the inline top (69.7% against 70%), the 2,500 ps clock in the synthesis of the tops, and a finished layout of the cluster, the L2 and the whole reduced block.
+This is release 1.1.4 of Texoma-DFA (see `CHANGELOG.md`). `make pnr` now lays out the reduced builds unit by unit, and the L2 passes its layout around its eight banks, for which the bank chooses its tag write apart from its stage 0 read; the bank's behaviour at its ports is unchanged. Release 1.1.3 changed only documents. Release 1.1.2 added throughput tests on a second traffic, built each L2 bank with its own bank number in the gate-level flow, killed the last surviving mutant, let a wake be lost in the MSHR protocol models, and made every assertion run correctly in Verilator, so the coverage runs need no assertion waiver. Release 1.1.2 kept the logic of release 1.1.1 and changed only assertion code in the RTL. Release 1.1.1 mended five defects of release 1.1: a hang when a wake found no room for its match record, the length of malformed packets with a partial beat before the last, the count of table errors, the placement of single threads on half of the clusters, and the malformed interrupt of oversize packets. Release 1.1 had added even parity on every on-chip RAM that holds a copy of the rule tables. Every feature listed below is built and runs in the tests of `make test` on both tops. Results gives each measured figure with the make target that measured it, and Known issues lists what remains. Under the performance conditions of the specification the lookaside top meets the throughput target, with 64.37 useful steps per cycle on the target traffic and 72.30 on the trie-order groups with 1% of the payload planted, each measured at one seed. The inline top gives 67.83 on the trie-order groups and 62.64, 62.48 and 62.13 at three seeds of the target traffic. When each planted segment of the trie-order traffic is filled until 3.3% of its bytes are written, 1.9% of the payload lies inside planted matches, which is beyond the 1% of the conditions. On that traffic the L1 MSHRs that wait on DRAM for the deep rows of the planted rules limit the inline top to 43.81 and the lookaside top to 46.21. The lookaside top meets the lane utilization target, and every progress run stays far inside its 4,096-cycle bound. The release misses throughput on the inline top at two of three seeds, lane utilization on the inline top (69.7% against 70%), the 2,500 ps clock in the synthesis of the tops, and the layout of the transition pipeline and the cluster, so `make pnr` fails while every other unit passes it. The whole reduced block is not laid out as one design.
 
 ## Features
 
@@ -71,9 +71,8 @@ The test command is `make ci`. It makes the test cases, then runs `make lint`, `
 | `make coverage` | Line, branch and cover-point coverage of the RTL in Verilator over the tests of `dv/coverage/tests.list`; `make coverage-ci` is its CI form over `dv/coverage/ci.list`, which lets a listed known failure pass |
 | `make formal-ci` | The SymbiYosys proofs and covers that fit the CI budget, three at a time, each within 300 s of CPU time, counted over sby and every solver process below it, and 3,600 s of wall time |
 | `make synth` | Synthesis of every shipped build at full size for ASAP7 at the slow corner, outside CI; its summary goes to `syn/results_<top>.txt` |
-| `make pnr` | Layout of the reduced build as one design, outside CI (see Layout of the reduced build) |
-| `make pnr-units` | The same unit by unit, and `make pnr-macro-check` lays out each macro kind that the RAM wrappers use between flops |
-| `make pnr-whole` | The layout of the whole reduced block again, with the remedies that its global route names, outside CI |
+| `make pnr` | Layout of the reduced builds unit by unit, outside CI (see Layout of the reduced build); `make pnr-UNIT` lays out one unit, and `make pnr-macro-check` each macro kind that the RAM wrappers use between flops |
+| `make pnr-whole` | A trial layout of the whole reduced block as one design, outside CI |
 | `make gate` | Equivalence of the reduced build's netlist with its RTL, glue included, and top-level tests on that netlist from unknown initial values, outside CI |
 | `make model` | The Murphi models (needs the `rumur` package), outside CI |
 | `make formal` | Every SymbiYosys proof and cover, outside CI |
@@ -83,9 +82,19 @@ The test command is `make ci`. It makes the test cases, then runs `make lint`, `
 
 ### Layout of the reduced build
 
-`make pnr` lays out the reduced build of `syn/layout_sizes.f` as one design: one cluster of 8 lanes, a 128 KiB L2 (16 KiB per bank), 256 payload pages (64 KiB), 256 contexts and a pending-flow table of 512 entries, with every other size as at full size. The reduced build also lowers the flop limit of the RAM wrappers from 4,096 to 1,024 bits (`TXD_RAM_FLOP_MAX_BITS`), so that the arrays which its smaller sizes bring under 4,096 bits are built from macros, as they are at full size: the L2 tag arrays (64 sets of 30 bits per way), the page and segment free lists, the pending-flow links and the payload buffer's link arrays, 8 bits by 256 words each. The full-size builds do not set the define, and every RAM wrapper of both full-size tops elaborates to the same size and macro tiling as before (16,108 macros for the inline top and 16,656 for the lookaside top, counted from the wrappers' own rule). Two arrays that are macros at full size stay in flops here because they fall under 1,024 bits, the context lookup sets (768 bits per bank) and the match unit's follow spill (896 bits per bank).
+The reduced build of `syn/layout_sizes.f` has one cluster of 8 lanes, a 128 KiB L2 (16 KiB per bank), 256 payload pages (64 KiB), 256 contexts and a pending-flow table of 512 entries, with every other size as at full size. The reduced build also lowers the flop limit of the RAM wrappers from 4,096 to 1,024 bits (`TXD_RAM_FLOP_MAX_BITS`), so that the arrays which its smaller sizes bring under 4,096 bits are built from macros, as they are at full size: the L2 tag arrays (64 sets of 30 bits per way), the page and segment free lists, the pending-flow links and the payload buffer's link arrays, 8 bits by 256 words each. The full-size builds do not set the define, and every RAM wrapper of both full-size tops elaborates to the same size and macro tiling as before (16,108 macros for the inline top and 16,656 for the lookaside top, counted from the wrappers' own rule). Two arrays that are macros at full size stay in flops here because they fall under 1,024 bits, the context lookup sets (768 bits per bank) and the match unit's follow spill (896 bits per bank).
 
-The top is synthesized in parts, because its flat synthesis passed 8 GB: each unit alone, the cluster around its operand collector and transition pipeline, and the top's glue around the units. The parts are joined into one netlist, which the stock flow reads flat and lays out from one configuration (`syn/config.mk`) and the constraints of `make synth` (`syn/txd.sdc`), at 2,500 ps and at the slow and fast corners, with the RAM macros placed by the flow. For the whole top the configuration lightens the flow so that it fits in the memory of one shared machine. The floorplan removes the synthesis buffers instead of repairing timing, no timing report is written between stages, global placement works on wire length and density alone and is legalized without the optimization pass after it, and the clock tree and global route stages leave out timing repair. You can give a unit the same settings with `LAYOUT_LIGHT=1`. The routed netlist is then checked against its RTL by the equivalence checker. `syn/layout_report.py` prints the area, utilization, setup and hold slack at both corners, total negative slack, DRC count, and the run time and peak memory of each stage, and fails on a missing report. Where the flow stopped before its final report, it lists the steps that ran with their run time, peak memory, instance count and utilization, and fails.
+`make pnr` lays out the reduced build unit by unit, because the whole block, at about 1.3 million cells, is far past the 40,000 cells of one layout. It runs `make pnr-UNIT` for each unit of `PNR_UNITS`: the units of `syn/layout.f`, and the DMA engine, the lookaside egress and the early page free (`txd_page_free`), which only the lookaside top builds, from the reduced lookaside build of `syn/layout_lookaside.f`. Each unit is synthesized alone and laid out by the stock flow from one configuration (`syn/config.mk`) and the constraints of `make synth` (`syn/txd.sdc`), at 2,500 ps and at the slow and fast corners, with timing repair in every stage, hold repaired with a margin of 10 ps and the RAM macros placed by the flow. Every unit takes the port delays of `syn/txd.sdc`, so each input and output has 500 ps of the period outside the unit for setup and 50 ps for hold. The routed netlist is then proved equal to the unit's RTL by the equivalence checker, and `syn/layout_report.py` prints the area, utilization, setup and hold slack at both corners, total negative slack, DRC count, and the run time and peak memory of each stage. A unit passes when every net is routed, the router reports no DRC violation, the setup and hold slack are not negative at either corner and the equivalence check exits 0. A missing report, a flow error or an undecided check fails it. The leaf units and blocks run first, two at a time (`PNR_J`), then the units split into blocks, and `make pnr` ends by naming the units that did not pass and fails if there is one. An equivalence check may take up to 8 GB, so two units at a time may need 16 GB, and `PNR_J=1` runs one at a time. The unit figures of Results were measured this way, most on two cores beside other layouts, so their run times are longer than on an idle machine.
+
+The match unit repairs setup with a margin of 50 ps (`LAYOUT_SETUP_MARGIN_txd_match`). Without it the routed unit missed by 13.7 ps at the slow corner, on the path from the L2 response (`i_l2_resp`) to the walk's address register (`u_walk.addr_r`), which carries some 20 hold buffers that the input's short hold side needs. The margin raises the repair target only, and the clock and port delays are unchanged.
+
+A unit too large for one layout is split along its own hierarchy. Its blocks are laid out first as units, `make pnr-abstract-UNIT` writes the abstract of each (a LEF view and a timing model per corner), and the parent is synthesized with its blocks as black boxes and places them as macros (`PNR_BLOCKS_UNIT`). A block routes on M1 to M6 and takes its pins on M4 to M6, so that the parent's power grid (`syn/layout_pdn.tcl`) can cross it with M7 straps and reach the block's own M6 straps. The parent's equivalence check leaves its blocks as black boxes, and each block is proved in its own run. The cluster places its eight operand collectors and its transition pipeline this way, and the L2 its eight banks.
+
+The L2 (`syn/layout_l2_banks.tcl`) stands its banks in two rows of four on a die of 806 by 560 um, with a channel of about 160 um between the rows for its request queues, crossbar and response queues, spread at a placement density of 0.35. Each bank takes its memory read port, statistics and parity reports on the edge that faces the die edge and every other pin on the edge that faces the channel (`syn/layout_bank_pins.tcl`), and the L2 puts each bank's request credits on the die edge beside that bank (`syn/layout_l2_pins.tcl`). The clock tree balances the banks' clock pins against the L2's own registers within 100 ps. Each read response input still reaches its bank's registers some 400 ps after the L2's own, so hold repair is run again after the clock tree with up to 70% of the cells as buffers (`syn/layout_l2_hold.tcl`), and each bank repairs setup with a margin of 1,100 ps, because in the L2 its ports lose that much of the period to the late clock pin, the wires across the die and the hold buffers. The margins raise the repair targets only; the clock and port delays are unchanged. The operand collector takes every pin on the side that faces the pipeline in the cluster. The other blocks are placed unflipped in rows by `syn/layout_blocks.tcl`.
+
+The transition pipeline, at 355,000 cells, was laid out whole, and not split around its L1 banks. As a block of the cluster it does not route (see Known issues), so neither it nor the cluster passes `make pnr`.
+
+`make pnr-synth-txd_inline_top` synthesizes the whole reduced top in parts, for `make gate` and `make pnr-whole`, because its flat synthesis passed 8 GB: each unit alone, the cluster around its operand collector and transition pipeline, the L2 around its banks, and the top's glue around the units. The parts are joined into one netlist.
 
 | Part | Cells before | Cells after | Flops before | Flops after | Macros before | Macros after |
 |---|---|---|---|---|---|---|
@@ -103,7 +112,7 @@ The top is synthesized in parts, because its flat synthesis passed 8 GB: each un
 | Glue of the top | 161 | 161 | 2 | 2 | 0 | 0 |
 | Joined netlist | 1,526,485 | 1,272,990 | 375,428 | 305,952 | 2,048 | 2,160 |
 
-These are the figures of `make pnr-synth-txd_inline_top` with the earlier and the present `syn/layout_sizes.f`. The layout of the whole block was then run by `make pnr-layout-txd_inline_top` on 5 cores beside other jobs, and ended at global routing after 44 minutes of flow. Its steps reached these figures, as `make pnr-report-txd_inline_top` lists them from the flow's logs:
+These are the figures of `make pnr-synth-txd_inline_top` with the earlier and the present `syn/layout_sizes.f`, with the L2 as one part. `make pnr-whole` lays out that joined netlist as one design, a trial outside `make pnr`, with settings that lighten the flow to fit the memory of one shared machine (`LAYOUT_LIGHT` in `syn/config.mk`: the floorplan removes the synthesis buffers instead of repairing timing, no timing report is written between stages, global placement works on wire length and density alone, and the clock tree and global route stages leave out timing repair) and with the remedies that its global route named (`LAYOUT_ROUTABLE`: routability-driven global placement, 30% core utilization, a placement density of 0.45, macro halos of 6 um, and timing repair back in the clock tree and global route stages). It needs over 10 GB. Its one run got through placement (1,748,425 instances, placement overflow 0.100, 32% utilization, 45 minutes of finished steps) and was ended by the machine at 13.7 GB during timing repair after the clock tree, when the worst setup slack had come from -2,911 ps to -857 ps in six passes. An earlier run with the lightened settings alone, on 5 cores beside other jobs, ended at global routing after 44 minutes of flow:
 
 | Step | Run time | Peak memory | Figures |
 |---|---|---|---|
@@ -118,15 +127,7 @@ These are the figures of `make pnr-synth-txd_inline_top` with the earlier and th
 | Clock tree | 3.8 min | 6.7 GB | 300,877 sinks, 13,980 clock buffers, latency 965 to 1,047 ps, skew 82 ps |
 | Global routing | 10.2 min | 10.0 GB | 31.1 m of wire over 1,539,328 nets and 34% of the tracks in use, but 7.9% of the die over capacity, up to 6.8 times near the transition pipeline's L1 data macros and hot-row banks at the lower right, so the step ends with congestion |
 
-The first try at the resizer was ended at 6.4 GB by the machine running out of memory while other jobs held most of it. The flow was resumed at that step by its own make, with the same settings and the netlist import marked as done. Memory is given as the peak of each step in GB of 2^30 bytes. No timing was reported in these steps (see Known issues for a timing run by hand after the clock tree). `make gate` proves each synthesized part, the glue included, equal to its RTL and runs three top-level tests on the joined netlist from unknown initial values.
-
-`make pnr-units` lays out each unit of `PNR_UNITS` alone, synthesized flat, with the full settings of `syn/config.mk`: timing repair in every stage and hold repaired with a margin of 10 ps. Every unit takes the port delays of `syn/txd.sdc`, so each input and output has 500 ps of the period outside the unit for setup and 50 ps for hold. The units of the lookaside top (`txd_dma`, `txd_egress_lookaside` and the page free `txd_page_free`, which only that top builds) come from the reduced lookaside build, `syn/layout_lookaside.f`. A unit passes when every net is routed, the router reports no DRC violation, the setup and hold slack are not negative at either corner and the routed netlist is proved equal to its RTL.
-
-The match unit repairs setup with a margin of 50 ps (`LAYOUT_SETUP_MARGIN_txd_match`). Without it the routed unit missed by 13.7 ps at the slow corner, on the path from the L2 response (`i_l2_resp`) to the walk's address register (`u_walk.addr_r`), which carries some 20 hold buffers that the input's short hold side needs. The margin raises the repair target only, and the clock and port delays are unchanged.
-
-A unit too large for one layout is split along its own hierarchy. Its blocks are laid out first as units, `make pnr-abstract-UNIT` writes the abstract of each (a LEF view and a timing model per corner), and the parent is synthesized with its blocks as black boxes and places them as macros (`PNR_BLOCKS_UNIT`). The cluster places its eight operand collectors and its transition pipeline this way, and the L2 its eight banks. The blocks are placed unflipped by `syn/layout_blocks.tcl`, because the macro placer may flip a block, and a flipped block cannot have its pins on M4 and M6 on their tracks at once. A block routes on M1 to M6 and takes its pins on M4 to M6, so that the parent's power grid (`syn/layout_pdn.tcl`) can cross it with M7 straps and reach the block's own M6 straps. The parent's equivalence check leaves its blocks as black boxes, and each block is proved in its own run. Neither parent has been laid out to the end (see Known issues). The transition pipeline, at 354k cells, was laid out whole in 7.1 GB, so it was not split around its L1 banks.
-
-`make pnr-whole` lays out the whole block once more from the joined netlist of `make pnr`, with the remedies that its global route named and the lightened run did not try: routability-driven global placement, 30% core utilization, a placement density of 0.45, macro halos of 6 um, and timing repair back in the clock tree and global route stages (`LAYOUT_ROUTABLE` in `syn/config.mk`). It needs over 10 GB. Its one run got through placement (1,748,425 instances, placement overflow 0.100, 32% utilization, 45 minutes of finished steps) and was ended by the machine at 13.7 GB during timing repair after the clock tree, when the worst setup slack had come from -2,911 ps to -857 ps in six passes.
+Memory is given as the peak of each step in GB of 2^30 bytes. The whole block is not laid out to the end (see Known issues). `make gate` proves each synthesized part, the glue included, equal to its RTL and runs three top-level tests on the joined netlist from unknown initial values.
 
 ## Results
 
@@ -154,22 +155,24 @@ Each figure was measured by the make target named beside it. The target traffic 
 | Synthesis of the whole inline top, slow corner | worst setup slack -34 ps by the layout estimate, on the tree before the border registers moved (see Known issues); 3.12 mm2 (2.21 mm2 of it in 15,852 macros), 6.48 M cells, 1.25 M flops (232,369 per cluster), 22 minutes of CPU, 15.3 GB | 2,500 ps clock | full size | `make synth-txd_inline_top` (`syn/results_txd_inline_top.txt` holds the release run) |
 | Synthesis of the whole lookaside top, slow corner | worst setup slack -26 ps by the layout estimate (see Known issues); 3.15 mm2 (2.24 mm2 of it in 16,208 macros), 6.54 M cells, 1.24 M flops, 48 minutes of CPU, 15.1 GB | 2,500 ps clock | full size | `make synth` (`syn/results_txd_lookaside_top.txt`) |
 | Synthesis of the reduced build in parts, for layout | 1,272,990 cells, 305,952 flops, 2,160 macros, 0.41 mm2; 510 s of CPU in 12 runs, 1.42 GB at most, with the L2 as one part, on the tree laid out below; on the release 1.1.2 RTL, with the L2 around its banks and each bank built for its own bank number, 1,399,781 cells, 316,305 flops and 2,304 macros in 20 runs, 340 s of CPU, 2.7 GB at most | none | reduced | `make pnr-synth-txd_inline_top` |
-| Layout of the whole reduced block | placed with its clock tree, 1,557,541 instances, 42% utilization; global routing ends with congestion (see Known issues) | 2,500 ps at both corners | reduced | `make pnr` |
+| Layout of the whole reduced block as one design | placed with its clock tree, 1,557,541 instances, 42% utilization; global routing ends with congestion (see Known issues) | 2,500 ps at both corners | reduced | `make pnr-whole` (a trial outside `make pnr`) |
 | Gate-level tests on the joined netlist of the reduced block, from unknown initial values | `gate_smoke`, `gate_table_err` and `gate_version` pass on the netlist of the release 1.1.2 RTL, every control output known from the first edge after reset; 37, 265 and 574 s, two at a time | pass | reduced | `make gate-sim` |
 | Equivalence of the reduced block's netlist with its RTL | on the release 1.1.2 RTL, the glue and 18 of the 19 parts proved (`txd_l2`, the eight banks `txd_l2_bank_0` to `txd_l2_bank_7`, `txd_cluster`, `txd_fcm`, `txd_ingress`, `txd_ctrl`, `txd_opcoll`, `txd_match`, `txd_payload_buf`, `txd_axi_master`, `txd_egress_inline`); `txd_xpipe` undecided (see Known issues) | every part proved | reduced | `make gate-equiv` |
-| Layout of the reduced build, `txd_axi_master` alone | 43,304 cells, 51.5% utilization; setup slack +524.6 ps (slow) and +1,202.6 ps (fast), hold +53.7 and +25.4 ps, no DRC violation, every net routed, routed netlist proved equivalent | 2,500 ps at both corners | reduced | `make pnr-txd_axi_master` |
-| Layout of the reduced build, `txd_ctrl` alone | 109,952 cells, 50.0% utilization; setup slack +474.9 and +1,138.9 ps, hold +53.5 and +18.1 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.4 minutes, 1.6 GB, on the release 1.1.1 RTL | 2,500 ps at both corners | reduced | `make pnr-txd_ctrl` |
-| Layout of the reduced build, `txd_egress_inline` alone | 28,959 cells, 45.1% utilization; setup slack +1,220.8 and +1,426.4 ps, hold +44.4 and +9.4 ps, no DRC violation, routed netlist proved equivalent, 18.4 minutes | 2,500 ps at both corners | reduced | `make pnr-txd_egress_inline` |
-| Layout of the reduced build, `txd_opcoll` alone, routed up to M7 | 20,964 cells, 25 macros, 44.8% utilization; setup slack +1,053.5 ps (slow) and +1,313.6 ps (fast), hold +51.9 and +19.5 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.5 minutes, 0.6 GB | 2,500 ps at both corners | reduced | `make pnr-txd_opcoll` |
-| Layout of the reduced build, `txd_ingress` alone | 46,355 cells, 80 macros, 45.4% utilization; setup slack +179.3 and +996.0 ps, hold +52.9 and +12.3 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.0 minutes, 1.0 GB, on the release 1.1.1 RTL | 2,500 ps at both corners | reduced | `make pnr-txd_ingress` |
-| Layout of the reduced build, `txd_payload_buf` alone | 69,491 cells, 360 macros, 42.5% utilization; setup slack +523.2 and +1,036.3 ps, hold +57.8 and +11.4 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.8 minutes, 2.1 GB | 2,500 ps at both corners | reduced | `make pnr-txd_payload_buf` |
-| Layout of the reduced build, `txd_fcm` alone | 105,846 cells, 48 macros, 45.9% utilization; setup slack +236.0 and +1,192.8 ps, hold +65.8 and +17.3 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.7 minutes, 1.7 GB, on the release 1.1.1 RTL | 2,500 ps at both corners | reduced | `make pnr-txd_fcm` |
-| Layout of the reduced build, `txd_match` alone | 190,582 cells, 412 macros, 43.0% utilization; setup slack +287.8 and +1,018.1 ps, hold +53.0 and +11.0 ps, no DRC violation, every net routed, routed netlist proved equivalent, 15.1 minutes on a loaded machine, 3.5 GB | 2,500 ps at both corners | reduced | `make pnr-txd_match` |
-| Layout of the reduced build, `txd_xpipe` alone, routed up to M7 | 459,446 cells, 768 macros, 44.0% utilization; setup slack +89.0 and +947.8 ps, hold +52.0 and +18.8 ps, no DRC violation, every net routed, routed netlist proved equivalent (626 s), 29.1 minutes, 7.1 GB | 2,500 ps at both corners | reduced | `make pnr-txd_xpipe` |
-| Layout of the reduced build, `txd_l2_bank` alone, as a block of the L2 (port width of 2 bits, routed up to M6), built as bank 0 before each bank was built for its own bank number; `make pnr-txd_l2_bank_0` to `make pnr-txd_l2_bank_7` now lay out each bank and have not been run | 36,958 cells, 18 macros, 43.0% utilization; setup slack +695.6 and +1,368.2 ps, hold +38.4 and +13.9 ps, no DRC violation, every net routed, routed netlist proved equivalent, 7.9 minutes on a loaded machine, 0.7 GB | 2,500 ps at both corners | reduced | `make pnr-txd_l2_bank` |
-| Layout of the reduced lookaside build, `txd_dma` alone | 93,662 cells, 100 macros, 44.3% utilization; setup slack +93.3 and +869.9 ps, hold +57.5 and +12.1 ps, no DRC violation, every net routed, routed netlist proved equivalent, 1.8 minutes, 1.8 GB | 2,500 ps at both corners | reduced | `make pnr-txd_dma` |
-| Layout of the reduced lookaside build, `txd_egress_lookaside` alone | 13,334 cells, 16 macros, 46.3% utilization; setup slack +650.9 and +1,162.1 ps, hold +74.8 and +34.0 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.4 minutes, 0.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_egress_lookaside` |
-| Layout of the reduced lookaside build, `txd_page_free` alone | 6,106 cells, 28 macros, 42.7% utilization; setup slack +358.8 and +1,332.0 ps, hold +76.6 and +21.6 ps, no DRC violation, every net routed, routed netlist proved equivalent, 0.3 minutes, 0.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_page_free` |
+| Layout of the reduced build, `txd_xpipe` alone, as a block of the cluster (routed up to M6) | not passed: global routing ends with congestion (see Known issues). Routed up to M7 on the tree before the table memory parity, it passed with 459,446 cells, 768 macros, 44.0% utilization, setup slack +89.0 and +947.8 ps, hold +52.0 and +18.8 ps | 2,500 ps at both corners | reduced | `make pnr-txd_xpipe` |
+| Layout of the reduced build, `txd_match` alone | 190,582 cells, 412 macros, 43.0% utilization; setup slack +287.8 ps (slow) and +1,018.1 ps (fast), hold +53.0 and +11.0 ps, no DRC violation, every net routed, routed netlist proved equivalent (201 s); flow 15.0 minutes, 3.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_match` |
+| Layout of the reduced build, `txd_ctrl` alone | 109,952 cells, 50.0% utilization; setup slack +474.9 ps (slow) and +1,138.9 ps (fast), hold +53.5 and +18.1 ps, no DRC violation, every net routed, routed netlist proved equivalent (90 s); flow 5.0 minutes, 1.6 GB | 2,500 ps at both corners | reduced | `make pnr-txd_ctrl` |
+| Layout of the reduced build, `txd_fcm` alone | 105,846 cells, 48 macros, 45.9% utilization; setup slack +236.0 ps (slow) and +1,192.8 ps (fast), hold +65.8 and +17.3 ps, no DRC violation, every net routed, routed netlist proved equivalent (85 s); flow 6.0 minutes, 1.7 GB | 2,500 ps at both corners | reduced | `make pnr-txd_fcm` |
+| Layout of the reduced build, `txd_payload_buf` alone | 69,491 cells, 360 macros, 42.5% utilization; setup slack +523.2 ps (slow) and +1,036.3 ps (fast), hold +57.8 and +11.4 ps, no DRC violation, every net routed, routed netlist proved equivalent (24 s); flow 4.9 minutes, 2.0 GB | 2,500 ps at both corners | reduced | `make pnr-txd_payload_buf` |
+| Layout of the reduced build, `txd_ingress` alone | 46,355 cells, 80 macros, 45.4% utilization; setup slack +179.3 ps (slow) and +996.0 ps (fast), hold +52.9 and +12.3 ps, no DRC violation, every net routed, routed netlist proved equivalent (24 s); flow 3.4 minutes, 1.0 GB | 2,500 ps at both corners | reduced | `make pnr-txd_ingress` |
+| Layout of the reduced build, `txd_axi_master` alone | 42,674 cells, 51.2% utilization; setup slack +476.4 ps (slow) and +1,250.7 ps (fast), hold +50.0 and +22.7 ps, no DRC violation, every net routed, routed netlist proved equivalent (13 s); flow 2.2 minutes, 0.7 GB | 2,500 ps at both corners | reduced | `make pnr-txd_axi_master` |
+| Layout of the reduced build, `txd_egress_inline` alone | 28,959 cells, 4 macros, 45.1% utilization; setup slack +1,220.8 ps (slow) and +1,426.4 ps (fast), hold +44.4 and +9.4 ps, no DRC violation, every net routed, routed netlist proved equivalent (10 s); flow 1.8 minutes, 0.6 GB | 2,500 ps at both corners | reduced | `make pnr-txd_egress_inline` |
+| Layout of the reduced build, `txd_opcoll` alone, as a block of the cluster (routed up to M6, every pin on one side) | 23,751 cells, 28 macros, 45.0% utilization; setup slack +683.8 ps (slow) and +1,243.4 ps (fast), hold +38.7 and +17.6 ps, no DRC violation, every net routed, routed netlist proved equivalent (8 s); flow 2.4 minutes, 0.5 GB | 2,500 ps at both corners | reduced | `make pnr-txd_opcoll` |
+| Layout of the reduced build, each L2 bank `txd_l2_bank_0` to `txd_l2_bank_7` alone, as a block of the L2 (port width of 2 bits, routed up to M6) | 39,882 to 41,394 cells, 33 macros, 43.8% to 44.0% utilization; setup slack +1,009.3 to +1,060.0 ps (slow) and +1,276.7 to +1,310.5 ps (fast), hold +37.6 to +56.8 ps and +12.7 to +20.2 ps, no DRC violation, every net routed, each routed netlist proved equivalent to the bank of its own number (9 to 27 s); flow 3.7 to 7.5 minutes, 0.9 GB | 2,500 ps at both corners | reduced | `make pnr-txd_l2_bank_0` to `make pnr-txd_l2_bank_7` |
+| Layout of the reduced build, `txd_l2` around its eight banks | 253,213 cells and 8 banks, 61.4% utilization of an 806 by 560 um die; setup slack +107.9 ps (slow) and +753.0 ps (fast), hold +73.7 and +30.7 ps, no DRC violation, every net routed, routed netlist proved equivalent with the banks as black boxes (32 s); flow 13.3 minutes, 4.2 GB | 2,500 ps at both corners | reduced | `make pnr-txd_l2` |
+| Layout of the reduced build, `txd_cluster` around its operand collectors and transition pipeline | not run, because its pipeline block does not route (see Known issues) | 2,500 ps at both corners | reduced | `make pnr-txd_cluster` |
+| Layout of the reduced lookaside build, `txd_dma` alone | 93,662 cells, 100 macros, 44.3% utilization; setup slack +93.3 ps (slow) and +869.9 ps (fast), hold +57.5 and +12.1 ps, no DRC violation, every net routed, routed netlist proved equivalent (46 s); flow 5.6 minutes, 1.7 GB | 2,500 ps at both corners | reduced | `make pnr-txd_dma` |
+| Layout of the reduced lookaside build, `txd_egress_lookaside` alone | 13,334 cells, 16 macros, 46.3% utilization; setup slack +650.9 ps (slow) and +1,162.1 ps (fast), hold +74.8 and +34.0 ps, no DRC violation, every net routed, routed netlist proved equivalent (7 s); flow 1.0 minutes, 0.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_egress_lookaside` |
+| Layout of the reduced lookaside build, `txd_page_free` alone | 6,106 cells, 28 macros, 42.7% utilization; setup slack +358.8 ps (slow) and +1,332.0 ps (fast), hold +76.6 and +21.6 ps, no DRC violation, every net routed, routed netlist proved equivalent (3 s); flow 0.6 minutes, 0.4 GB | 2,500 ps at both corners | reduced | `make pnr-txd_page_free` |
 
 The accounting of `top_throughput_full` (`dv/top/txd_acct.svh`) splits the 128 issue slots of each cycle: 47.2% stepped, 1.8% missed in the L1, 11.6% lost a bank, 8.7% empty beside a ready thread, 23.5% empty because the lane's thread is in another warp, 6.1% parked on a miss, 1.2% otherwise. Of the 62.64 useful steps per cycle, 2.24 are completed at wakes. There are 6.47 threads resident per lane (lane means from 5.89 to 7.05, standard deviation 0.47). Per useful step, 0.661 steps are served by the hot-row table, 0.303 hit in the L1 and 0.036 miss. The L2 takes 1.97 lookups per cycle, of which 82.3% hit, 0.3% merge into a pending read and 17.5% miss, and the DRAM reads 0.0055 lines per useful step. An L1 miss that hits in the L2 wakes its thread after 26.6 cycles: 1.0 waiting for the L2 request, 20.6 in the L2 and 5.0 from the fill to the wake. One answered by DRAM takes 231.3 cycles (1.0, 225.3 and 5.0). The L1 MSHRs are 29.4 of 32 open on average, 1.06 of them not yet sent, and no MSHR is free in 42.7% of the cycles. The payload buffer holds 87.7% of its pages in scan and 11.4% pending behind a segment of the same flow, and is full on average. The longest wait of a ready thread was 72 cycles. With the earlier planting of 256 fixed strings the same test gave 64.44, with 93.8% of the L2 lookups hitting and 0.0019 DRAM lines read per useful step, so the drop goes with the L2 misses of the deep rows of the many more rules that are now planted.
 
@@ -192,10 +195,10 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.93 useful steps per cycle, 48.4% and 45.1% of the issue slots useful in the last run of `make ci`).
 - Neither top has been shown to meet the 2,500 ps clock in the layout estimate of `make synth`. The last synthesis of the inline top that finished, `make synth-txd_inline_top SYNTH_THREADS=4`, ran on the tree before the hot-row descriptor and served-flag registers moved into the transition pipeline. It missed by 34.1 ps on the hot-row arbiter's served flags into the pipeline (`lane_served_r` to `i_hot_served`), by 27.3 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`) and by 15.9 ps on the MSHR request register out of it (`req_r` to `o_l2_req`), and every wake path met. The lookaside top was last synthesized from the release RTL, before the wake register moved (-26 ps). Seven runs of `make synth` on the present tree ended when the machine ran out of memory, the last two of them `make synth-txd_inline_top SYNTH_THREADS=4` on the release 1.1.2 tree, were ended in the blast of the netlist, 9 minutes into the run, after it had passed 10.5 GB while other jobs held a few GB, so neither top has figures for it. Synthesis builds the pipeline apart and gives the side outside each border bit about what it first estimated for it, so a flop that drives a pipeline input straight misses when the final estimate finds it later. The descriptor copy and the S3 served flags therefore now sit inside the pipeline (see the step loop in the specification). `make synth-unit-txd_cluster SYNTH_THREADS=2` on the present tree, with the window prefetch merged, gives 254,438 flops and +49 ps inside the units, and the estimate of the border bits misses by 30.5 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`), by 7.1 ps on the class into the pipeline (`o_issue_cls` to `i_issue_cls`), by 3.4 and 2.6 ps on the prefetch's issue flags out of the collector (`issue_window_last_r` to `o_issue_window_end`, `issue_more_r` to `o_issue_more`) and by 2.3 ps on the hot-row valid flags (`hot_r` to `o_hot_valid`). The served-flag and descriptor paths meet there. Only this run of the cluster alone builds the collector apart, and its window responses arrive at 20% of the period by the constraints. Both tops build the collector in place and time those paths whole. With the table memory parity merged, the same target gives 259,647 flops, 1,824 macros and -1 ps inside the units (263 s of CPU, 2.7 GB), and the estimate of the border bits misses by 14.3 ps on the L1 parity report out of the pipeline (`o_par_l1_report`, formed from the S4 parity flags and registered outside the pipeline, in the cluster) and by 7.0 ps on the prefetch's window-end flag out of the collector (`issue_window_last_r` to `o_issue_window_end`). Registering the report inside the pipeline, with the cluster passing it on, would keep its cycle and remove that border path; it is not built. Neither top was synthesized with the parity, because `make synth` needs 15 GB and could not run beside the test runs. The per-unit border report of the results files times every border bit over the whole netlist before buffering, with ideal clocks, and overstates misses on nets of large fan-out. In the last inline run its worst bits were the write-back's ready into the pipeline (`i_wake_ready`, -591.9 ps to the MSHR state), the finish port between the context manager and the ingress (`i_finish`, -487.8 ps), the pick entry into the collectors (`i_pick_entry`, -465.2 ps), the wake operands out of them (`o_wake_state_bits`, -383.6 ps), the hot-row banks out of the pipeline (`o_hot_bank`, -98.2 ps) and the L2 responses into the match unit (`o_resp` to `i_l2_resp`, -74.3 and -65.8 ps). The layout estimate buffers these nets and found no miss on them beyond the three paths named above, so it is the figure to meet.
-- The cluster and the L2 are not laid out to the end. Each parent is synthesized around its blocks (103,673 cells for the cluster and 106,449 for the L2) and places them. With blocks routed up to M7, the parent's power grid stopped with PDN-0006, because the block's VDD straps on M6 lie under the obstruction that its abstract puts on all of M7. The blocks now leave M7 to their parent. The L2 then passed its power grid around banks laid out that way, with a setup slack of -271 ps after the clock tree, but its global route ended with congestion, about 897,000 tracks over capacity, because the 10 um gaps between the banks leave no room for the L2's own wiring. The banks need wider spacing, or pins only on the sides that face the L2's queues. The cluster was not laid out again after the change. `txd_opcoll` and `txd_xpipe` pass alone only as laid out up to M7, and have not been laid out again up to M6.
-- `make gate-equiv` does not pass, because the check of `txd_xpipe` gets no answer. On the release 1.1.2 RTL it stopped after 1,783 s (3,097 s of CPU, 6.62 GB) with one point undecided, bit 39 of `o_par_l1_report` (the top bit of the count of failing L1 parity reads, a population count over the 64 banks), and no difference found. An earlier run on four threads got no answer after 3,583 s. Every other part and the glue are proved, each L2 bank against the reference of its own bank number.
+- `make pnr` fails, because the transition pipeline and the cluster do not pass. Every other unit of both reduced builds, the eight L2 banks and the L2 around them pass (see Results). As a block of the cluster, routed up to M6, the transition pipeline (420,626 cells and 85,181 flops from synthesis, 768 macros) does not route: in the one run of `make pnr-txd_xpipe` that reached global routing, with its pins held to the sides that face its partners in the cluster (a setting not kept), global routing ended with 12,289 tracks over capacity after its repair passes, with 44% of the tracks in use and 43% utilization. Routed up to M7, on the tree before the table memory parity, it had passed. The cluster needs its pipeline's abstract, so it was not laid out; its parent has never been laid out to the end. The pipeline needs more routing room on M1 to M6 (a lower utilization, or a split around its L1 banks) before the cluster can be tried. The pipeline's equivalence check also gets no answer (next line).
+- `make gate-equiv` does not pass, and `make pnr-txd_xpipe` could not pass if the pipeline routed, because the equivalence check of `txd_xpipe` gets no answer. On the release 1.1.2 RTL it stopped after 1,783 s (3,097 s of CPU, 6.62 GB) with one point undecided, bit 39 of `o_par_l1_report` (the top bit of the count of failing L1 parity reads, a population count over the 64 banks), and no difference found. An earlier run on four threads got no answer after 3,583 s. Every other part and the glue are proved, each L2 bank against the reference of its own bank number. On the present RTL the check of the pipeline's synthesized netlist for layout (`make pnr-synth-txd_xpipe`, then the check that `make pnr-equiv-txd_xpipe` runs) again ended at its 1,800 s budget after 1,786 s (4,702 s of CPU, 6.5 GB) with the same bit undecided, and 42,367 of 42,368 points decided. A 64-bank count of the same form, outside the design, was proved in 48 s, so the cause lies in the pipeline's netlist around the count and is not known.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
-- `make pnr` does not finish. With the lower flop limit of the reduced build and the lighter settings of `syn/config.mk`, the whole block (1,272,990 cells, 2,160 macros) is floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ends with congestion after 10 minutes and 10.0 GB. 7.9% of the die asks for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks at the lower right, where 10,732 nets must cross an edge of 9,444 tracks. Detailed routing, the final report and the equivalence check of the routed netlist have not run. The router names routability-driven placement, a lower placement density or wider macro halos as remedies, and `make pnr-whole` tries them (see Layout of the reduced build): that run was ended for lack of memory during timing repair after the clock tree. Timing is not repaired in the lightened flow. A timing run by hand on the clock-tree stage's database (`4_1_cts.odb`, placement wire estimates, outside the make targets) gives a setup slack of -1,796.7 ps (total -15,104 ns) and a hold slack of -914.5 ps at the slow corner, and +302.8 ps setup and -575.7 ps hold at the fast corner. The worst setup path ends in the operand collector's fetch registers (`held_cur_page_r`) of lane 2.
+- The whole reduced block is not laid out as one design, nor assembled from its units' layouts. `make pnr-whole` (a trial outside `make pnr`) lays out the joined netlist of about 1.27 million cells flat. With the lightened settings alone, the block (1,272,990 cells, 2,160 macros) was floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ended with congestion after 10 minutes and 10.0 GB: 7.9% of the die asked for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks. With the routing remedies, the run was ended for lack of memory during timing repair after the clock tree. A timing run by hand on the clock-tree stage's database of the lightened run (placement wire estimates, outside the make targets) gave a setup slack of -1,796.7 ps and a hold slack of -914.5 ps at the slow corner. The top's own logic between the units (161 cells and 2 flops, in `txd_core`) is therefore laid out only in these trials.
 - On a loaded machine the simulator can restart a long run after an internal fault, which makes that run several times slower.
 - With pending lists, the ingress sustains 0.56 arrivals per cycle. The target tests need about 0.08 segments per cycle, so it does not bind there.
 - The context manager's reduced one-cluster build creates 0.99 threads per cycle with work, and that build is not in the suite.
