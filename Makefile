@@ -156,7 +156,7 @@ PNR_FLIST_txd_page_free ?= $(PNR_FLIST_LOOKASIDE)
 pnr-units:
 	@rc=0; $(MAKE) --no-print-directory -k -j $(PNR_J) \
 	  $(addprefix pnr-,$(filter-out $(PNR_SPLIT),$(PNR_UNITS))) || rc=1; \
-	$(MAKE) --no-print-directory -k -j $(PNR_J) $(addprefix pnr-,$(PNR_SPLIT)) || rc=1; \
+	$(MAKE) --no-print-directory -k -j $(PNR_J) PNR_BUILD_BLOCKS=0 $(addprefix pnr-,$(PNR_SPLIT)) || rc=1; \
 	failed=; for u in $(PNR_UNITS); do test -f $(PNR)/$$u/passed || failed="$$failed $$u"; done; \
 	echo "pnr: $(words $(PNR_UNITS)) units, failed:$${failed:- none}"; \
 	test $$rc -eq 0 && test -z "$$failed"
@@ -168,6 +168,9 @@ pnr-units:
 # operand collectors of the cluster share one block.
 PNR_BLOCKS_txd_cluster ?= txd_opcoll txd_xpipe
 PNR_BLOCKS_txd_l2 ?= $(PNR_BANK_PARTS)
+# A split unit lays out a block that has no abstract yet, unless make pnr has
+# just tried that block (PNR_BUILD_BLOCKS=0).
+PNR_BUILD_BLOCKS ?= 1
 PNR_ALL_BLOCKS = $(sort $(foreach u,$(PNR_UNITS),$(PNR_BLOCKS_$(u))))
 export LAYOUT_BLOCK_UNITS = $(PNR_ALL_BLOCKS)
 pnr_abstract = $(PNR)/$(1)/flow/results/asap7/$(1)/base/$(1).lef
@@ -175,7 +178,8 @@ pnr_abstract = $(PNR)/$(1)/flow/results/asap7/$(1)/base/$(1).lef
 pnr-%:
 	@rm -f $(PNR)/$*/passed
 	@$(foreach b,$(PNR_BLOCKS_$*),test -f $(call pnr_abstract,$(b)) \
-	  || $(MAKE) --no-print-directory pnr-$(b) || test -f $(call pnr_abstract,$(b)) || exit 1;)
+	  || { test $(PNR_BUILD_BLOCKS) = 1 && $(MAKE) --no-print-directory pnr-$(b); } \
+	  || test -f $(call pnr_abstract,$(b)) || { echo "pnr: $*: no abstract of its block $(b)"; exit 1; };)
 	@$(MAKE) --no-print-directory pnr-synth-$*
 	@$(MAKE) --no-print-directory pnr-layout-$*
 	$(if $(filter $*,$(PNR_ALL_BLOCKS)),@$(MAKE) --no-print-directory pnr-abstract-$*)
