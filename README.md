@@ -195,7 +195,7 @@ Each line is a test that fails, a target that is missed or a feature that is not
 - A warp slot without the 16-issue switch-out cap (M45) is caught by a progress test only on a narrow range of loads. `top_starve_long` runs 1,024 flows with segments of 3,072 to 6,144 bytes, which keeps about six threads resident per lane. In `make mutants ROWS=M45` it failed without the cap, with ready waits of up to 22,153 cycles and stayed waits of up to 10,204 cycles against the bound of 4,096. With the cap, `make test ONLY=top_starve_long` gave at most 54 and 94 cycles. Runs by hand at the seeds 59, 60 and 61 failed without the cap as well (longest waits of 15,043 to 26,924 cycles) and passed with it (at most 88 cycles), but at seed 59 the first wait passed the bound only 49,000 cycles into the 60,000-cycle window. With segments of 1,024 to 6,144, 2,048 to 3,072, 2,560 to 5,120 or 4,096 to 8,192 bytes, at the seeds 58 and 59, no wait passed 2,200 cycles without the cap. `top_starve_scarce` no longer catches the fault, with a longest stayed wait of 4,017 cycles in the last run of `.ci/run`.
 - The CI-length target tests `top_throughput`, `top_utilization` and `top_utilization_mix` fail: their 3,000-cycle window falls in the fill ramp, so they report figures but claim nothing (24.93 useful steps per cycle, 48.4% and 45.1% of the issue slots useful in the last run of `make ci`).
 - Neither top has been shown to meet the 2,500 ps clock in the layout estimate of `make synth`. The last synthesis of the inline top that finished, `make synth-txd_inline_top SYNTH_THREADS=4`, ran on the tree before the hot-row descriptor and served-flag registers moved into the transition pipeline. It missed by 34.1 ps on the hot-row arbiter's served flags into the pipeline (`lane_served_r` to `i_hot_served`), by 27.3 ps on the hot-row descriptors (`hot_desc_r` to `i_hot_desc`) and by 15.9 ps on the MSHR request register out of it (`req_r` to `o_l2_req`), and every wake path met. The lookaside top was last synthesized from the release RTL, before the wake register moved (-26 ps). Seven runs of `make synth` on the present tree ended when the machine ran out of memory, the last two of them `make synth-txd_inline_top SYNTH_THREADS=4` on the release 1.1.2 tree, were ended in the blast of the netlist, 9 minutes into the run, after it had passed 10.5 GB while other jobs held a few GB, so neither top has figures for it. Synthesis builds the pipeline apart and gives the side outside each border bit about what it first estimated for it, so a flop that drives a pipeline input straight misses when the final estimate finds it later. The descriptor copy and the S3 served flags therefore now sit inside the pipeline (see the step loop in the specification). `make synth-unit-txd_cluster SYNTH_THREADS=2` on the present tree, with the window prefetch merged, gives 254,438 flops and +49 ps inside the units, and the estimate of the border bits misses by 30.5 ps on the window responses into the collectors (`i_win_resp` to `i_win_entry`), by 7.1 ps on the class into the pipeline (`o_issue_cls` to `i_issue_cls`), by 3.4 and 2.6 ps on the prefetch's issue flags out of the collector (`issue_window_last_r` to `o_issue_window_end`, `issue_more_r` to `o_issue_more`) and by 2.3 ps on the hot-row valid flags (`hot_r` to `o_hot_valid`). The served-flag and descriptor paths meet there. Only this run of the cluster alone builds the collector apart, and its window responses arrive at 20% of the period by the constraints. Both tops build the collector in place and time those paths whole. With the table memory parity merged, the same target gives 259,647 flops, 1,824 macros and -1 ps inside the units (263 s of CPU, 2.7 GB), and the estimate of the border bits misses by 14.3 ps on the L1 parity report out of the pipeline (`o_par_l1_report`, formed from the S4 parity flags and registered outside the pipeline, in the cluster) and by 7.0 ps on the prefetch's window-end flag out of the collector (`issue_window_last_r` to `o_issue_window_end`). Registering the report inside the pipeline, with the cluster passing it on, would keep its cycle and remove that border path; it is not built. Neither top was synthesized with the parity, because `make synth` needs 15 GB and could not run beside the test runs. The per-unit border report of the results files times every border bit over the whole netlist before buffering, with ideal clocks, and overstates misses on nets of large fan-out. In the last inline run its worst bits were the write-back's ready into the pipeline (`i_wake_ready`, -591.9 ps to the MSHR state), the finish port between the context manager and the ingress (`i_finish`, -487.8 ps), the pick entry into the collectors (`i_pick_entry`, -465.2 ps), the wake operands out of them (`o_wake_state_bits`, -383.6 ps), the hot-row banks out of the pipeline (`o_hot_bank`, -98.2 ps) and the L2 responses into the match unit (`o_resp` to `i_l2_resp`, -74.3 and -65.8 ps). The layout estimate buffers these nets and found no miss on them beyond the three paths named above, so it is the figure to meet.
-- `make pnr` fails, because the transition pipeline and the cluster do not pass. Every other unit of both reduced builds, the eight L2 banks and the L2 around them pass (see Results). As a block of the cluster, routed up to M6, the transition pipeline (420,626 cells and 85,181 flops from synthesis, 768 macros) does not route: in the one run of `make pnr-txd_xpipe` that reached global routing, with its pins held to the sides that face its partners in the cluster (a setting not kept), global routing ended with 12,289 tracks over capacity after its repair passes, with 44% of the tracks in use and 43% utilization. Routed up to M7, on the tree before the table memory parity, it had passed. The cluster needs its pipeline's abstract, so it was not laid out; its parent has never been laid out to the end. The pipeline needs more routing room on M1 to M6 (a lower utilization, or a split around its L1 banks) before the cluster can be tried. The pipeline's equivalence check also gets no answer (next line).
+- `make pnr` fails, because the transition pipeline and the cluster do not pass. Every other unit of both reduced builds, the eight L2 banks and the L2 around them pass (see Results). As a block of the cluster, routed up to M6, the transition pipeline (420,626 cells and 85,181 flops from synthesis, 768 macros) does not route: `make pnr-txd_xpipe` on the present tree ended global routing with 12,289 tracks over capacity after its repair passes, with 44% of the tracks in use at 43% utilization. A run with its pins held to the sides that face its partners in the cluster ended the same way. A trial at 30% core utilization (`CORE_UTILIZATION=30` on the command line, not kept) left 681 tracks over capacity after the first global route, but the timing repair after it raised that to 61,036, and the step failed. Routed up to M7, on the tree before the table memory parity, it had passed. The cluster needs its pipeline's abstract, so it was not laid out; its parent has never been laid out to the end. The pipeline needs more routing room on M1 to M6 (a lower utilization, or a split around its L1 banks) before the cluster can be tried. The pipeline's equivalence check also gets no answer (next line).
 - `make gate-equiv` does not pass, and `make pnr-txd_xpipe` could not pass if the pipeline routed, because the equivalence check of `txd_xpipe` gets no answer. On the release 1.1.2 RTL it stopped after 1,783 s (3,097 s of CPU, 6.62 GB) with one point undecided, bit 39 of `o_par_l1_report` (the top bit of the count of failing L1 parity reads, a population count over the 64 banks), and no difference found. An earlier run on four threads got no answer after 3,583 s. Every other part and the glue are proved, each L2 bank against the reference of its own bank number. On the present RTL the check of the pipeline's synthesized netlist for layout (`make pnr-synth-txd_xpipe`, then the check that `make pnr-equiv-txd_xpipe` runs) again ended at its 1,800 s budget after 1,786 s (4,702 s of CPU, 6.5 GB) with the same bit undecided, and 42,367 of 42,368 points decided. A 64-bank count of the same form, outside the design, was proved in 48 s, so the cause lies in the pipeline's netlist around the count and is not known. Two trials outside the make targets did not help: summing the count over groups of eight banks left the same bit undecided, and registering the report inside the pipeline, with the cluster passing it on, left 1,342 points undecided. Neither was kept.
 - The L2 replay queue of a bank is looked up at most once every three cycles, because one replay at a time is in the bank's pipeline. A requester whose response ready stays low stops a bank once two responses for it wait, and the two response queues of each bank and requester hold their lines in flops. The match unit and the commit sequencer send their L2 requests through one adapter each, in order, so a request to a bank without credit holds their later requests.
 - The whole reduced block is not laid out as one design, nor assembled from its units' layouts. `make pnr-whole` (a trial outside `make pnr`) lays out the joined netlist of about 1.27 million cells flat. With the lightened settings alone, the block (1,272,990 cells, 2,160 macros) was floorplanned, placed and given its clock tree in 7.6 GB at most, but global routing ended with congestion after 10 minutes and 10.0 GB: 7.9% of the die asked for more tracks than detailed routing can fill, up to 6.8 times the capacity near the transition pipeline's L1 data macros and the hot-row banks. With the routing remedies, the run was ended for lack of memory during timing repair after the clock tree. A timing run by hand on the clock-tree stage's database of the lightened run (placement wire estimates, outside the make targets) gave a setup slack of -1,796.7 ps and a hold slack of -914.5 ps at the slow corner. The top's own logic between the units (161 cells and 2 flops, in `txd_core`) is therefore laid out only in these trials.
