@@ -47,6 +47,50 @@ export MAX_ROUTING_LAYER = M6
 export IO_PLACER_V = M5
 endif
 
+# An L2 bank takes its memory pins on the edge that faces the die edge of the
+# L2 and every other pin on the edge that faces the L2's channel. Even banks
+# stand below the channel, odd banks above it.
+LAYOUT_L2_BANKS = $(addprefix txd_l2_bank_,0 1 2 3 4 5 6 7)
+ifneq ($(filter $(LAYOUT_UNIT),$(LAYOUT_L2_BANKS)),)
+export IO_CONSTRAINTS = $(LAYOUT_ROOT)/syn/layout_bank_pins.tcl
+export LAYOUT_BANK_OUTER_EDGE = $(if $(filter %0 %2 %4 %6,$(LAYOUT_UNIT)),bottom,top)
+endif
+
+# Repair setup of each L2 bank to 1,100 ps above zero. In the L2 the bank's
+# clock pin is some 400 ps late, its ports reach the L2's ports across the
+# die, and its inputs from the L2's ports carry chains of hold buffers, so
+# the paths between the bank's ports and its registers, and those through
+# the bank from port to port, need that much of the period left over.
+$(foreach bank,$(LAYOUT_L2_BANKS),$(eval LAYOUT_SETUP_MARGIN_$(bank) = 1100))
+
+# The L2 places its banks in two rows of four with a channel of about 160 um
+# between them for its queues and crossbar (syn/layout_l2_banks.tcl). The die
+# is sized for banks of 175 um square. The channel must carry the response
+# buses of all eight banks to the crossbar on M2 to M6, so the L2's own cells
+# are spread thinner than elsewhere.
+ifeq ($(LAYOUT_UNIT),txd_l2)
+export MACRO_PLACEMENT_TCL = $(LAYOUT_ROOT)/syn/layout_l2_banks.tcl
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 806 560
+export CORE_AREA = 2 2 804 558
+export PLACE_DENSITY = 0.35
+
+# Put the request credits beside their banks and the shared pins in the
+# middle of the die edges (syn/layout_l2_pins.tcl)
+export IO_CONSTRAINTS = $(LAYOUT_ROOT)/syn/layout_l2_pins.tcl
+
+# Balance the bank clock pins with the L2's own registers, within 100 ps.
+# Left to itself the tree delays the L2's registers by the bank's own tree
+# and spends skew on late inputs, which left the request queues 700 ps
+# behind the clock port and gave their inputs hold chains that broke setup.
+export CTS_ARGS = -no_insertion_delay -max_skew 100
+
+# Let hold repair add up to 70% of the cells as buffers
+# (syn/layout_l2_hold.tcl)
+export LAYOUT_HOLD_BUFFER_PERCENT = 70
+export POST_CTS_TCL = $(LAYOUT_ROOT)/syn/layout_l2_hold.tcl
+endif
+
 # The whole top is lightened to fit the memory of one machine. LAYOUT_LIGHT=1
 # gives a unit the same settings.
 LAYOUT_LIGHT ?= $(if $(filter txd_inline_top,$(LAYOUT_UNIT)),1,0)
@@ -108,6 +152,13 @@ export SETUP_SLACK_MARGIN ?= $(or $(LAYOUT_SETUP_MARGIN_$(LAYOUT_UNIT)),0)
 # the L2 response lose some 15 ps between the global route estimate and the
 # routed wires.
 LAYOUT_SETUP_MARGIN_txd_match = 50
+
+# Every pin of the operand collector on its right side, to face the pipeline
+# in the cluster. The pins are constrained at the floorplan, so that the macro
+# placer keeps that side clear.
+ifeq ($(LAYOUT_UNIT),txd_opcoll)
+export IO_CONSTRAINTS = $(LAYOUT_ROOT)/syn/layout_pins_opcoll.tcl
+endif
 
 # Per-corner slacks and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/layout_checks.tcl
