@@ -84,7 +84,7 @@ The test command is `make ci`. It makes the test cases, then runs `make lint`, `
 
 The reduced build of `syn/layout_sizes.f` has one cluster of 8 lanes, a 128 KiB L2 (16 KiB per bank), 256 payload pages (64 KiB), 256 contexts and a pending-flow table of 512 entries, with every other size as at full size. The reduced build also lowers the flop limit of the RAM wrappers from 4,096 to 1,024 bits (`TXD_RAM_FLOP_MAX_BITS`), so that the arrays which its smaller sizes bring under 4,096 bits are built from macros, as they are at full size: the L2 tag arrays (64 sets of 30 bits per way), the page and segment free lists, the pending-flow links and the payload buffer's link arrays, 8 bits by 256 words each. The full-size builds do not set the define, and every RAM wrapper of both full-size tops elaborates to the same size and macro tiling as before (16,108 macros for the inline top and 16,656 for the lookaside top, counted from the wrappers' own rule). Two arrays that are macros at full size stay in flops here because they fall under 1,024 bits, the context lookup sets (768 bits per bank) and the match unit's follow spill (896 bits per bank).
 
-`make pnr` lays out the reduced build unit by unit, because the whole block, at about 1.3 million cells, is far past the 40,000 cells of one layout. It runs `make pnr-UNIT` for each unit of `PNR_UNITS`: the units of `syn/layout.f`, and the DMA engine, the lookaside egress and the early page free (`txd_page_free`), which only the lookaside top builds, from the reduced lookaside build of `syn/layout_lookaside.f`. Each unit is synthesized alone and laid out by the stock flow from one configuration (`syn/config.mk`) and the constraints of `make synth` (`syn/txd.sdc`), at 2,500 ps and at the slow and fast corners, with timing repair in every stage, hold repaired with a margin of 10 ps and the RAM macros placed by the flow. Every unit takes the port delays of `syn/txd.sdc`, so each input and output has 500 ps of the period outside the unit for setup and 50 ps for hold. The routed netlist is then proved equal to the unit's RTL by the equivalence checker, and `syn/layout_report.py` prints the area, utilization, setup and hold slack at both corners, total negative slack, DRC count, and the run time and peak memory of each stage. A unit passes when every net is routed, the router reports no DRC violation, the setup and hold slack are not negative at either corner and the equivalence check exits 0. A missing report, a flow error or an undecided check fails it. The leaf units and blocks run first, two at a time (`PNR_J`), then the units split into blocks, and `make pnr` ends by naming the units that did not pass and fails if there is one. An equivalence check may take up to 8 GB, so two units at a time may need 16 GB, and `PNR_J=1` runs one at a time. The unit figures of Results were measured this way, most on two cores beside other layouts, so their run times are longer than on an idle machine.
+`make pnr` lays out the reduced build unit by unit, because the whole block, at about 1.3 million cells, is far past the 40,000 cells of one layout. It runs `make pnr-UNIT` for each unit of `PNR_UNITS`: the units of `syn/layout.f`, and the DMA engine, the lookaside egress and the early page free (`txd_page_free`), which only the lookaside top builds, from the reduced lookaside build of `syn/layout_lookaside.f`. Each unit is synthesized alone and laid out by the stock flow from one configuration (`syn/config.mk`) and the constraints of `make synth` (`syn/txd.sdc`), at 2,500 ps and at the slow and fast corners, with timing repair in every stage, hold repaired with a margin of 10 ps and the RAM macros placed by the flow. Every unit takes the port delays of `syn/txd.sdc`, so each input and output has 500 ps of the period outside the unit for setup and 50 ps for hold. The routed netlist is then proved equal to the unit's RTL by the equivalence checker, and `syn/layout_report.py` prints the area, utilization, setup and hold slack at both corners, total negative slack, DRC count, and the run time and peak memory of each stage. A unit passes when every net is routed, the router reports no DRC violation, the setup and hold slack are not negative at either corner and the equivalence check exits 0. A missing report, a flow error or an undecided check fails it. The leaf units and blocks run first, two at a time (`PNR_J`), then the units split into blocks, and `make pnr` ends by naming the units that did not pass and fails if there is one. An equivalence check may take up to 8 GB, so two units at a time may need 16 GB, and `PNR_J=1` runs one at a time. The unit figures of Results were measured by each unit's own target, most on two cores beside other layouts, so their run times are longer than on an idle machine. `make pnr` as a whole was not run from a clean checkout on this release.
 
 The match unit repairs setup with a margin of 50 ps (`LAYOUT_SETUP_MARGIN_txd_match`). Without it the routed unit missed by 13.7 ps at the slow corner, on the path from the L2 response (`i_l2_resp`) to the walk's address register (`u_walk.addr_r`), which carries some 20 hold buffers that the input's short hold side needs. The margin raises the repair target only, and the clock and port delays are unchanged.
 
